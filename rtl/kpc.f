@@ -1,0 +1,17 @@
+rtl/kpc_pkg.sv
+rtl/kpc_sync.sv
+rtl/kpc_rst_sync.sv
+rtl/kpc_ram_sp.sv
+rtl/kpc_div.sv
+rtl/kpc_cfg.sv
+rtl/kpc_droop_fe.sv
+rtl/kpc_droop_resp.sv
+rtl/kpc_ramp_lim.sv
+rtl/kpc_pwr_est.sv
+rtl/kpc_cur_lim.sv
+rtl/kpc_therm.sv
+rtl/kpc_alloc.sv
+rtl/kpc_pi.sv
+rtl/kpc_dvfs_seq.sv
+rtl/kpc_telem.sv
+rtl/kpc_top.sv

@@ -1,0 +1,20 @@
+// Reset synchronizer
+
+module kpc_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  // Assert asynchronously, release after two edges
+  kpc_sync #(
+      .Width(1),
+      .ResetValue(1'b0)
+  ) u_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (1'b1),
+      .q_o   (rst_no)
+  );
+
+endmodule
