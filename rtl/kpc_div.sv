@@ -14,20 +14,20 @@ module kpc_div #(
     output logic [DividendW-1:0] quotient_o
 );
 
-  localparam int unsigned StepW = $clog2(DividendW + 1);
-  localparam int unsigned RemW = DivisorW + 1;
+  localparam int unsigned StepW = unsigned'($clog2(DividendW + 1));
+  localparam int unsigned TrialW = DivisorW + 1;
 
   logic [StepW-1:0]     step_q;
   logic                 busy_q;
   logic                 done_q;
   logic [DividendW-1:0] quot_q;
-  logic [RemW-1:0]      rem_q;
+  logic [DivisorW-1:0]  rem_q;
   logic [DivisorW-1:0]  divisor_q;
-  logic [RemW-1:0]      shifted;
-  logic [RemW-1:0]      trial;
+  logic [TrialW-1:0]    shifted;
+  logic [TrialW-1:0]    trial;
 
-  // Shift in one dividend bit and try a subtract
-  assign shifted = {rem_q[RemW-2:0], quot_q[DividendW-1]};
+  // Shift in one dividend bit and try a subtract, the remainder always fits the divisor width
+  assign shifted = {rem_q, quot_q[DividendW-1]};
   assign trial   = shifted - {1'b0, divisor_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -47,11 +47,11 @@ module kpc_div #(
         rem_q     <= '0;
         divisor_q <= divisor_i;
       end else if (busy_q) begin
-        if (trial[RemW-1]) begin
-          rem_q  <= shifted;
+        if (trial[TrialW-1]) begin
+          rem_q  <= shifted[DivisorW-1:0];
           quot_q <= {quot_q[DividendW-2:0], 1'b0};
         end else begin
-          rem_q  <= trial;
+          rem_q  <= trial[DivisorW-1:0];
           quot_q <= {quot_q[DividendW-2:0], 1'b1};
         end
         step_q <= step_q - 1'b1;

@@ -3,7 +3,7 @@
 module kpc_ram_sp #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 256,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    localparam int unsigned AddrW = (Depth > 1) ? unsigned'($clog2(Depth)) : 1
 ) (
     input  logic             clk_i,
     input  logic             req_i,
