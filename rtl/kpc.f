@@ -7,6 +7,9 @@ rtl/kpc_cfg.sv
 rtl/kpc_droop_fe.sv
 rtl/kpc_droop_resp.sv
 rtl/kpc_ramp_lim.sv
+rtl/kpc_pwr_est_mac.sv
+rtl/kpc_pwr_est_leak.sv
+rtl/kpc_pwr_est_sum.sv
 rtl/kpc_pwr_est.sv
 rtl/kpc_cur_lim.sv
 rtl/kpc_therm.sv
