@@ -3,6 +3,9 @@ rtl/kpc_sync.sv
 rtl/kpc_rst_sync.sv
 rtl/kpc_ram_sp.sv
 rtl/kpc_div.sv
+rtl/kpc_cfg_axi.sv
+rtl/kpc_cfg_timebase.sv
+rtl/kpc_cfg_tables.sv
 rtl/kpc_cfg.sv
 rtl/kpc_droop_fe.sv
 rtl/kpc_droop_resp.sv

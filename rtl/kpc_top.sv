@@ -11,26 +11,26 @@ module kpc_top
     parameter type cg_req_t = kpc_pkg::cg_req_t,
     parameter type cg_rsp_t = kpc_pkg::cg_rsp_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Cores
-    input  core_in_t   [  Cfg.NumCores-1:0]   core_i,
-    output core_out_t  [  Cfg.NumCores-1:0]   core_o,
+    input  core_in_t  [  Cfg.NumCores-1:0] core_i,
+    output core_out_t [  Cfg.NumCores-1:0] core_o,
     // Regulator controller
-    output vr_req_t    [Cfg.NumDomains-1:0]   vr_req_o,
-    input  vr_rsp_t    [Cfg.NumDomains-1:0]   vr_rsp_i,
+    output vr_req_t   [Cfg.NumDomains-1:0] vr_req_o,
+    input  vr_rsp_t   [Cfg.NumDomains-1:0] vr_rsp_i,
     // Clock generators
-    output cg_req_t    [Cfg.NumDomains-1:0]   cg_req_o,
-    input  cg_rsp_t    [Cfg.NumDomains-1:0]   cg_rsp_i,
+    output cg_req_t   [Cfg.NumDomains-1:0] cg_req_o,
+    input  cg_rsp_t   [Cfg.NumDomains-1:0] cg_rsp_i,
     // Sensors and platform
-    input  temp_t      [Cfg.NumSensors-1:0]   sensor_i,
-    input  logic                              prochot_ni,
-    input  pwr_t                              plat_pwr_limit_i,
-    input  cur_t                              plat_cur_limit_i,
+    input  temp_t     [Cfg.NumSensors-1:0] sensor_i,
+    input  logic                           prochot_ni,
+    input  pwr_t                           plat_pwr_limit_i,
+    input  cur_t                           plat_cur_limit_i,
     // Management
-    input  axi_req_t                          axi_req_i,
-    output axi_rsp_t                          axi_rsp_o,
-    output logic                              irq_o
+    input  axi_req_t                       axi_req_i,
+    output axi_rsp_t                       axi_rsp_o,
+    output logic                           irq_o
 );
 
   localparam int unsigned NC = Cfg.NumCores;
@@ -49,86 +49,86 @@ module kpc_top
   );
 
   // Registers and timebase
-  tick_t                   tick;
-  recip_t                  period_recip;
-  glob_regs_t              glob;
-  dom_regs_t    [ND-1:0]   dom_regs;
-  part_regs_t   [NP-1:0]   part_regs;
-  sensor_regs_t [NS-1:0]   sensor_regs;
-  part_idx_t    [NC-1:0]   core_map;
-  weight_t      [NE-1:0]   weights;
-  leak_table_t             leak_table;
-  vf_table_t               vf_min;
-  baseline_t    [ND-1:0]   baseline;
-  irq_vec_t                irq_clear;
-  irq_vec_t                irq_cause;
-  irq_vec_t                irq_status;
-  energy_t      [NP-1:0]   energy;
-  cnt_req_t                cnt_req;
-  cnt_rsp_t                cnt_rsp;
+  tick_t                         tick;
+  recip_t                        period_recip;
+  glob_regs_t                    glob;
+  dom_regs_t    [ND-1:0]         dom_regs;
+  part_regs_t   [NP-1:0]         part_regs;
+  sensor_regs_t [NS-1:0]         sensor_regs;
+  part_idx_t    [NC-1:0]         core_map;
+  weight_t      [NE-1:0]         weights;
+  leak_table_t                   leak_table;
+  vf_table_t                     vf_min;
+  baseline_t    [ND-1:0]         baseline;
+  irq_vec_t                      irq_clear;
+  irq_vec_t                      irq_cause;
+  irq_vec_t                      irq_status;
+  energy_t      [NP-1:0]         energy;
+  cnt_req_t                      cnt_req;
+  cnt_rsp_t                      cnt_rsp;
 
   // Droop path
-  droop_thr_t   [ND-1:0]   droop_thr;
-  level_t       [NC-1:0]   req_level;
-  level_t       [NC-1:0]   stretch;
-  disp_t        [NC-1:0]   droop_lim;
-  disp_t        [NC-1:0]   dispatch;
-  logic         [ND-1:0]   dom_stretch;
-  logic         [NC-1:0]   droop_evt;
+  droop_thr_t   [ND-1:0]         droop_thr;
+  level_t       [NC-1:0]         req_level;
+  level_t       [NC-1:0]         stretch;
+  disp_t        [NC-1:0]         droop_lim;
+  disp_t        [NC-1:0]         dispatch;
+  logic         [ND-1:0]         dom_stretch;
+  logic         [NC-1:0]         droop_evt;
 
   // Estimation
-  est_rec_t                est;
-  pwr_core_t    [NC-1:0]   core_est;
-  logic         [NC-1:0]   idle;
-  logic         [NC-1:0]   overrun;
-  logic                    win_valid;
-  pwr_t         [NP-1:0]   part_pwr;
-  pwr_t         [ND-1:0]   dom_pwr;
-  pwr_t                    socket_pwr;
-  logic                    avg_valid;
-  pwr_core_t    [NC-1:0]   core_avg;
-  pwr_t         [NP-1:0]   part_avg;
+  est_rec_t                      est;
+  pwr_core_t    [NC-1:0]         core_est;
+  logic         [NC-1:0]         idle;
+  logic         [NC-1:0]         overrun;
+  logic                          win_valid;
+  pwr_t         [NP-1:0]         part_pwr;
+  pwr_t         [ND-1:0]         dom_pwr;
+  pwr_t                          socket_pwr;
+  logic                          avg_valid;
+  pwr_core_t    [NC-1:0]         core_avg;
+  pwr_t         [NP-1:0]         part_avg;
 
   // Limits and thermal
-  logic         [ND-1:0]   peak_thr;
-  logic         [ND-1:0]   sust_active;
-  pwr_t         [ND-1:0]   dom_cap;
-  cur_t         [ND-1:0]   dom_cur;
-  temp_t        [NS-1:0]   temp;
-  logic         [NS-1:0]   warn;
-  logic         [NS-1:0]   trip;
-  logic         [NS-1:0]   fault;
-  logic                    prochot;
-  logic         [ND-1:0]   dom_warn;
-  logic         [ND-1:0]   dom_floor;
+  logic         [ND-1:0]         peak_thr;
+  logic         [ND-1:0]         sust_active;
+  pwr_t         [ND-1:0]         dom_cap;
+  cur_t         [ND-1:0]         dom_cur;
+  temp_t        [NS-1:0]         temp;
+  logic         [NS-1:0]         warn;
+  logic         [NS-1:0]         trip;
+  logic         [NS-1:0]         fault;
+  logic                          prochot;
+  logic         [ND-1:0]         dom_warn;
+  logic         [ND-1:0]         dom_floor;
 
   // Allocation, PI and sequencing
-  logic                    alloc_busy;
-  logic                    alloc_done;
-  pwr_t         [NP-1:0]   part_budget;
-  pwr_core_t    [NC-1:0]   core_budget;
-  logic                    socket_oversub;
-  logic         [ND-1:0]   dom_oversub;
-  logic                    map_error;
-  logic                    pi_busy;
-  logic                    ratio_valid;
-  ratio_t       [ND-1:0]   dom_ratio;
-  ratio_t       [NP-1:0]   part_ratio;
-  disp_t        [NC-1:0]   guard_cap;
-  dom_state_t   [ND-1:0]   dom_state;
-  logic         [ND-1:0]   dom_held;
-  logic         [ND-1:0]   timeout;
-  logic                    dvfs_active;
+  logic                          alloc_busy;
+  logic                          alloc_done;
+  pwr_t         [NP-1:0]         part_budget;
+  pwr_core_t    [NC-1:0]         core_budget;
+  logic                          socket_oversub;
+  logic         [ND-1:0]         dom_oversub;
+  logic                          map_error;
+  logic                          pi_busy;
+  logic                          ratio_valid;
+  ratio_t       [ND-1:0]         dom_ratio;
+  ratio_t       [NP-1:0]         part_ratio;
+  disp_t        [NC-1:0]         guard_cap;
+  dom_state_t   [ND-1:0]         dom_state;
+  logic         [ND-1:0]         dom_held;
+  logic         [ND-1:0]         timeout;
+  logic                          dvfs_active;
 
   // Unpack the core pins
-  logic         [NC-1:0]           evt_valid;
-  delta_t       [NC-1:0][NE-1:0]   evt_delta;
+  logic         [NC-1:0]         evt_valid;
+  delta_t       [NC-1:0][NE-1:0] evt_delta;
 
   for (genvar c = 0; c < NC; c++) begin : g_core_pins
-    assign evt_valid[c]        = core_i[c].evt_valid;
-    assign evt_delta[c]        = core_i[c].evt_delta[NE-1:0];
-    assign core_o[c].stretch   = stretch[c];
-    assign core_o[c].dispatch  = dispatch[c];
+    assign evt_valid[c]       = core_i[c].evt_valid;
+    assign evt_delta[c]       = core_i[c].evt_delta[NE-1:0];
+    assign core_o[c].stretch  = stretch[c];
+    assign core_o[c].dispatch = dispatch[c];
   end
 
   kpc_cfg #(
@@ -178,6 +178,7 @@ module kpc_top
       .sust_active_i   (sust_active),
       .dom_cap_i       (dom_cap),
       .dom_cur_i       (dom_cur),
+      .dom_pwr_i       (dom_pwr),
       .warn_i          (warn),
       .trip_i          (trip),
       .fault_i         (fault),

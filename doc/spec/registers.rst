@@ -1,0 +1,831 @@
+Configuration registers
+=======================
+
+The block is configured through one AXI4-Lite slave port with 32-bit data and a
+16-bit byte address. Every register is 32 bits wide and word aligned. Address
+bits 1 and 0 are ignored. Reserved bits read as zero and ignore writes. The
+same unit owns the firewall that decides which requester may reach which
+register, the pending and active copies of the shadowed registers, and the
+timebase that paces the slow control path.
+
+AXI4-Lite behaviour
+-------------------
+
+The port accepts one write and one read at a time. The write and read channels
+are independent, so a read can be in flight while a write is. AW and W are
+accepted in either order or in the same cycle. Once a channel has taken its
+beat, its ready stays low until the B handshake is complete, and AWREADY and
+WREADY rise again in the cycle after it. ARREADY stays low from the AR
+handshake until the R handshake is complete and rises in the cycle after it.
+A response is held stable until the master takes it with BREADY or RREADY.
+AWPROT and ARPROT are ignored.
+
+WSTRB is honoured per byte. A byte whose strobe is 0 keeps its old value, and a
+write with every strobe 0 changes nothing and returns OKAY if it is otherwise
+allowed. The value checks listed under `Errors`_ are made on the merged value
+(old bytes where the strobe is 0, new bytes where it is 1).
+
+While reset is asserted and in the first cycle after reset is released,
+AWREADY, WREADY and ARREADY are low and no response is valid. A reset drops
+any transfer in progress and returns every register to its reset value.
+
+The latencies are counted in clock cycles from the handshake that completes a
+request (cycle 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Cycle 0
+     - Register state changes
+     - Response valid
+   * - Write
+     - later of the AW and W handshakes
+     - on the clock edge at the end of cycle 2
+     - BVALID from cycle 3
+   * - Read of a register
+     - AR handshake
+     - value sampled in cycle 1
+     - RVALID from cycle 2
+   * - Read of a telemetry counter
+     - AR handshake
+     - counter request sent in cycle 2
+     - RVALID the cycle after the counter answers, cycle 4 to 7
+
+A written value is seen by the other units from cycle 3 (the cycle in which
+BVALID rises), except for the shadowed registers, which the units see from the
+next period boundary (see `Shadowed registers`_). A counter read whose answer
+has not arrived 15 cycles after the request (cycle 17) completes with SLVERR
+and zero data, with RVALID in cycle 18.
+
+Requesters and the firewall
+---------------------------
+
+AWUSER and ARUSER carry a 4-bit requester ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Requester
+     - Reads
+     - Writes
+   * - 0 to 7
+     - partition 0 to 7
+     - ID and every register of the partition's own page
+     - DEMAND and WEIGHT of the partition's own page
+   * - 8
+     - management
+     - every mapped register
+     - every writable register
+   * - 9 to 15
+     - none
+     - refused
+     - refused
+
+A partition whose index is not below the active MODE.PARTS (the copy in force
+since the last period boundary) has no access at all. A partition that comes
+into use therefore gains access from the cycle after the boundary that
+activates the new MODE.PARTS, and a partition taken out of use loses it at the
+same point. A refused access returns SLVERR, changes no state (it does not
+load the energy high-word latch and sends no counter request) and reads as
+zero.
+
+Errors
+------
+
+A write or read is completed with SLVERR, zero read data and no change of
+state in each of the following cases. Every other access returns OKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Applies to
+   * - Address not in the register map, or the entry of a core, domain,
+       partition or sensor that the configuration does not contain
+     - reads and writes
+   * - Requester refused by the firewall
+     - reads and writes
+   * - Write to a read-only register
+     - writes
+   * - WINDOW_CYCLES below 200
+     - writes to WINDOW_CYCLES
+   * - Pending WINDOW_CYCLES times pending PERIOD_WINDOWS below 4,000, using
+       the merged value of the register written and the pending value of the
+       other
+     - writes to WINDOW_CYCLES and PERIOD_WINDOWS
+   * - BUCKET_WINDOWS of 0
+     - writes to BUCKET_WINDOWS
+   * - MODE.POLICY of 3, MODE.ACTION of 3, MODE.PARTS of 0 or above the
+       number of partitions (8)
+     - writes to MODE
+   * - SUST_WINDOW of 0 or above 64
+     - writes to SUST_WINDOW
+   * - CTRL.DVFS_EN written as 1 while the V/F table is not non-decreasing in
+       ratio (STATUS.VF_OK is 0)
+     - writes to CTRL
+   * - Any V/F table write while CTRL.DVFS_EN is 1 or the sequencer is still
+       active (STATUS.DVFS_ACTIVE is 1)
+     - writes to VF_MIN
+   * - Telemetry counter that does not answer within 15 cycles of the request
+     - reads of COUNTER
+
+The checks on the DVFS state and the V/F table use the values in the cycle in
+which the write changes state (cycle 2). STATUS.VF_OK is recomputed every
+cycle from the table and lags a table write by one cycle, which a following
+write cannot observe because of the write latency.
+
+Register map
+------------
+
+The map is split into blocks. Per-instance registers are placed at a base
+address plus the instance index times a stride.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Range
+     - Instance address
+   * - Global
+     - 0x0000 to 0x00FF
+     -
+   * - Sensor s (0 to 31)
+     - 0x0100 to 0x017F
+     - 0x0100 + 4 * s
+   * - Domain d (0 to 7)
+     - 0x0200 to 0x03FF
+     - 0x0200 + 0x40 * d + offset
+   * - Core c (0 to 31), group g (0 to 3)
+     - 0x0400 to 0x05FF
+     - 0x0400 + 0x80 * g + 4 * c
+   * - Event weights e (0 to 15)
+     - 0x0600 to 0x063F
+     - 0x0600 + 4 * e
+   * - V/F table, ratio r (0 to 63)
+     - 0x0700 to 0x07FF
+     - 0x0700 + 4 * r
+   * - Leakage table, voltage point v (0 to 15), temperature point t (0 to 7)
+     - 0x0800 to 0x09FF
+     - 0x0800 + 4 * (8 * v + t)
+   * - Baseline tables, domain d, entry i (0 to 15)
+     - 0x0A00 to 0x0BFF
+     - 0x0A00 + 4 * (16 * d + i)
+   * - Telemetry counters, index i (0 to 127)
+     - 0x0C00 to 0x0DFF
+     - 0x0C00 + 4 * i
+   * - Partition page p (0 to 7)
+     - 0x8000 to 0xFFFF
+     - 0x8000 + 0x1000 * p + offset
+
+Every address not listed in the tables below is unmapped. In the access
+column RW is read and write, RO is read only, W1C is write one to clear, and
+Sh marks a shadowed register. Power values are in units of 2^-10 W, currents
+in units of 2^-6 A, and voltage codes in 5 mV steps.
+
+Global block
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 30 8 14 30
+
+   * - Offset
+     - Name
+     - Fields
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - [31:0] ID
+     - RO
+     - 0x4B504301
+     - Fixed identification value. Readable by every partition in use.
+   * - 0x004
+     - CTRL
+     - [0] DROOP_EN, [1] CAP_EN, [2] DVFS_EN, [3] GUARD_EN
+     - RW
+     - 0x0
+     - Enables of droop response, capping, DVFS and the per-core budget
+       guard. Setting DVFS_EN needs STATUS.VF_OK.
+   * - 0x008
+     - MODE
+     - [1:0] POLICY, [5:4] ACTION, [11:8] PARTS
+     - RW Sh
+     - 0x00000100
+     - POLICY: 0 fair share, 1 strict priority, 2 hard cap. ACTION: 0 stretch,
+       1 throttle, 2 both. PARTS: partitions in use, 1 to 8.
+   * - 0x00C
+     - STATUS
+     - [0] ALLOC_BUSY, [1] PI_BUSY, [2] DVFS_ACTIVE, [3] PROCHOT,
+       [4] SOCKET_OVERSUB, [5] VF_OK, [6] TB_PENDING
+     - RO
+     - 0x20
+     - Live unit status. VF_OK is 1 while the V/F table is non-decreasing in
+       ratio. TB_PENDING is 1 while a written timebase waits for a boundary.
+   * - 0x010
+     - WINDOW_CYCLES
+     - [15:0] WINDOW_CYCLES
+     - RW Sh
+     - 400
+     - Cycles per window, at least 200.
+   * - 0x014
+     - PERIOD_WINDOWS
+     - [15:0] PERIOD_WINDOWS
+     - RW Sh
+     - 100
+     - Windows per control period.
+   * - 0x018
+     - BUCKET_WINDOWS
+     - [15:0] BUCKET_WINDOWS
+     - RW Sh
+     - 1000
+     - Windows per sustained-current bucket, at least 1.
+   * - 0x01C
+     - PERIOD_RECIP
+     - [24:0] RECIP
+     - RO
+     - 167772
+     - floor(2^24 / active PERIOD_WINDOWS).
+   * - 0x020
+     - SOCKET_LIMIT
+     - [23:0] SOCKET_LIMIT
+     - RW Sh
+     - 0xFFFFFF
+     - Socket power limit. The allocator uses the lesser of this and the
+       platform power limit input.
+   * - 0x024
+     - KP
+     - [15:0] KP
+     - RW Sh
+     - 0x0
+     - Proportional gain of the PI loops.
+   * - 0x028
+     - KI
+     - [15:0] KI
+     - RW Sh
+     - 0x0
+     - Integral gain of the PI loops.
+   * - 0x02C
+     - GAIN_SHIFT
+     - [4:0] GAIN_SHIFT
+     - RW Sh
+     - 0x0
+     - Right shift applied to the gain products.
+   * - 0x030
+     - RATIO_LIMITS
+     - [5:0] FLOOR, [13:8] CEIL
+     - RW
+     - 0x1408
+     - Lowest and highest ratio of the frequency map (floor 8, ceiling 20).
+   * - 0x034
+     - GUARD_MARGIN
+     - [15:0] GUARD_MARGIN
+     - RW
+     - 0x400
+     - Budget guard margin (1 W).
+   * - 0x038
+     - VF_GUARD
+     - [7:0] VF_GUARD
+     - RW
+     - 0x2
+     - Voltage guardband added to the table minimum, in code steps.
+   * - 0x03C
+     - HS_TIMEOUT
+     - [15:0] HS_TIMEOUT
+     - RW
+     - 4000
+     - Regulator and clock handshake timeout in cycles.
+   * - 0x040
+     - DROOP_DISP
+     - [3:0] LEVEL0, [7:4] LEVEL1, [11:8] LEVEL2, [15:12] LEVEL3
+     - RW
+     - 0x48CF
+     - Droop dispatch limit per stretch level (15, 12, 8, 4).
+   * - 0x044
+     - RAMP_INTERVAL
+     - [15:0] RAMP_INTERVAL
+     - RW
+     - 100
+     - Cycles per dispatch ramp step.
+   * - 0x048
+     - STAGGER_INTERVAL
+     - [15:0] STAGGER_INTERVAL
+     - RW
+     - 100
+     - Cycles between wake ramps within a domain.
+   * - 0x04C
+     - DISPATCH_LEVELS
+     - [3:0] WAKE, [11:8] THROTTLE
+     - RW
+     - 0x0404
+     - Dispatch limit of an idle core and of a peak-throttled domain.
+   * - 0x050
+     - IDLE_THR
+     - [15:0] IDLE_THR
+     - RW
+     - 0x100
+     - A core is idle while its dynamic estimate is below this power.
+   * - 0x054
+     - WEIGHT_SHIFT
+     - [4:0] WEIGHT_SHIFT
+     - RW
+     - 10
+     - Right shift from the event product sum to power.
+   * - 0x058
+     - HEADROOM
+     - [7:0] HEADROOM
+     - RW
+     - 32
+     - Core demand headroom fraction, in units of 1/256.
+   * - 0x05C
+     - THERM_HYST
+     - [11:0] THERM_HYST
+     - RW
+     - 16
+     - Hysteresis of the sensor thresholds, in codes.
+   * - 0x060
+     - SENSOR_RANGE
+     - [11:0] MIN, [27:16] MAX
+     - RW
+     - 0x0FFE0001
+     - Valid sensor code range.
+   * - 0x064
+     - STUCK
+     - [7:0] BUCKETS, [31:16] DELTA
+     - RW
+     - 0x08000010
+     - Stuck-sensor rule: buckets without a code change (16) and the core
+       power movement (2 W).
+   * - 0x068
+     - PEAK_HYST
+     - [15:0] PEAK_HYST
+     - RW
+     - 0x40
+     - Peak-current throttle hysteresis (1 A).
+   * - 0x06C
+     - SUST_WINDOW
+     - [6:0] SUST_WINDOW
+     - RW
+     - 16
+     - Sustained-current window in buckets, 1 to 64.
+   * - 0x070
+     - IRQ_STATUS
+     - [9:0] STATUS
+     - W1C
+     - 0x0
+     - Interrupt status, see `Interrupts`_.
+   * - 0x074
+     - IRQ_EN
+     - [9:0] EN
+     - RW
+     - 0x0
+     - Interrupt enable per status bit.
+   * - 0x078
+     - SOCKET_PWR
+     - [23:0] SOCKET_PWR
+     - RO
+     - 0x0
+     - Socket power of the last window.
+   * - 0x07C
+     - SENSOR_WARN
+     - [31:0] WARN
+     - RO
+     - 0x0
+     - Warn flag per sensor.
+   * - 0x080
+     - SENSOR_TRIP
+     - [31:0] TRIP
+     - RO
+     - 0x0
+     - Trip flag per sensor.
+   * - 0x084
+     - SENSOR_FAULT
+     - [31:0] FAULT
+     - RO
+     - 0x0
+     - Fault flag per sensor.
+   * - 0x088
+     - OVERRUN
+     - [31:0] OVERRUN
+     - RO
+     - 0x0
+     - Live estimate-overrun pulse per core. The pulse lasts one cycle, so use
+       IRQ_STATUS bit 6 to see that one happened.
+
+Domain block
+~~~~~~~~~~~~
+
+Domain d occupies 0x0200 + 0x40 * d to 0x023F + 0x40 * d.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 30 8 14 30
+
+   * - Offset
+     - Name
+     - Fields
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - HOLD_TIME
+     - [15:0] HOLD_TIME
+     - RW
+     - 64
+     - Cycles per release step of the stretch level.
+   * - 0x04
+     - PROP_CEIL
+     - [1:0] PROP_CEIL
+     - RW
+     - 1
+     - Highest level propagated across the domain, 0 turns propagation off.
+   * - 0x08
+     - DROOP_THR
+     - [5:0] THR1, [13:8] THR2, [21:16] THR3, [29:24] HYST
+     - RW
+     - 0x0204080C
+     - Entry margin of levels 1 to 3 (12, 8, 4) and the exit hysteresis (2).
+   * - 0x0C
+     - THERM_RATIO
+     - [5:0] CEIL, [13:8] FLOOR
+     - RW
+     - 0x0810
+     - Ratio ceiling under thermal warn (16) and floor ratio (8).
+   * - 0x10
+     - PEAK_LIMIT
+     - [15:0] PEAK_LIMIT
+     - RW
+     - 0xFFFF
+     - Peak rail current limit.
+   * - 0x14
+     - SUST_LIMIT
+     - [15:0] SUST_LIMIT
+     - RW
+     - 0xFFFF
+     - Sustained rail current limit.
+   * - 0x18
+     - CAP_MIN
+     - [23:0] CAP_MIN
+     - RW
+     - 0x0
+     - Lower clamp of the domain budget cap.
+   * - 0x1C
+     - CAP_MAX
+     - [23:0] CAP_MAX
+     - RW
+     - 0xFFFFFF
+     - Upper clamp of the domain budget cap.
+   * - 0x20
+     - STATE
+     - [5:0] RATIO, [13:8] RATIO_NEXT, [16] F_BUSY, [31:24] VCODE
+     - RO
+     - 0x0
+     - Sequencer operating point of the domain.
+   * - 0x24
+     - REQ_RATIO
+     - [5:0] RATIO
+     - RO
+     - 0x0
+     - Ratio last requested by the PI loops for the domain.
+   * - 0x28
+     - FLAGS
+     - [0] PEAK_THR, [1] SUST_ACTIVE, [2] TIMEOUT, [3] OVERSUB, [4] STRETCH
+     - RO
+     - 0x0
+     - Live domain flags.
+   * - 0x2C
+     - CAP
+     - [23:0] CAP
+     - RO
+     - 0x0
+     - Domain budget cap from the sustained-current limit.
+   * - 0x30
+     - CURRENT
+     - [15:0] CURRENT
+     - RO
+     - 0x0
+     - Rail current of the last window.
+   * - 0x34
+     - POWER
+     - [23:0] POWER
+     - RO
+     - 0x0
+     - Domain power of the last window (the window sum of its cores).
+
+Sensor, core and table blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 30 8 14 30
+
+   * - Address
+     - Name
+     - Fields
+     - Access
+     - Reset
+     - Description
+   * - 0x0100 + 4 * s
+     - SENSOR
+     - [11:0] WARN, [27:16] TRIP, [31] MASK
+     - RW
+     - 0x0E000C00
+     - Warn and trip thresholds of sensor s, MASK ignores the sensor.
+   * - 0x0400 + 4 * c
+     - CORE_MAP
+     - [2:0] PART
+     - RW Sh
+     - 0x0
+     - Partition of core c.
+   * - 0x0480 + 4 * c
+     - CORE_EST
+     - [15:0] EST
+     - RO
+     - 0x0
+     - Latest total power estimate of core c.
+   * - 0x0500 + 4 * c
+     - CORE_BUDGET
+     - [15:0] BUDGET
+     - RO
+     - 0x0
+     - Budget of core c from the last allocation.
+   * - 0x0580 + 4 * c
+     - CORE_GUARD
+     - [3:0] CAP
+     - RO
+     - 0x0
+     - Budget guard dispatch cap of core c.
+   * - 0x0600 + 4 * e
+     - WEIGHT
+     - [11:0] WEIGHT
+     - RW
+     - 0x0
+     - Power weight of event e.
+   * - 0x0700 + 4 * r
+     - VF_MIN
+     - [7:0] VCODE
+     - RW
+     - 60 + 3 * r
+     - Minimum voltage code for ratio r. Writable only while DVFS is off.
+   * - 0x0800 + 4 * (8 * v + t)
+     - LEAK
+     - [15:0] LEAK
+     - RW
+     - 0x0
+     - Leakage power at voltage point v and temperature point t.
+   * - 0x0A00 + 4 * (16 * d + i)
+     - BASELINE
+     - [5:0] BASELINE
+     - RW
+     - 0x0
+     - Baseline ones count of domain d for ratios 4 * i to 4 * i + 3.
+   * - 0x0C00 + 4 * i
+     - COUNTER
+     - [31:0] COUNT
+     - RO
+     - 0x0
+     - Telemetry counter i, read through the telemetry unit.
+
+The V/F table resets to 60 + 3 * r (code 120 at ratio 20, 249 at ratio 63),
+which is increasing. The telemetry counter indices are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Counter
+   * - c (0 to 31)
+     - Cycles in which core c was stretched
+   * - 32 + c
+     - Cycles in which the dispatch limit of core c was below 15
+   * - 64 + c
+     - Droop events of core c
+   * - 96 + d (d 0 to 7)
+     - Cycles in which domain d was thermally limited
+   * - 104 + d
+     - Cycles in which domain d was peak-throttled
+   * - 112 to 127, and indices of absent cores and domains
+     - Read as zero
+
+Partition page
+~~~~~~~~~~~~~~
+
+Partition p occupies 0x8000 + 0x1000 * p to 0x8FFF + 0x1000 * p. Only the
+offsets below are mapped. Partition p itself may write DEMAND and WEIGHT and
+read every register of the page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 30 8 14 30
+
+   * - Offset
+     - Name
+     - Fields
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - DEMAND
+     - [23:0] DEMAND
+     - RW Sh
+     - 0x0
+     - Power demand, written by the partition or management.
+   * - 0x004
+     - WEIGHT
+     - [7:0] WEIGHT
+     - RW Sh
+     - 1
+     - Surplus weight, written by the partition or management. 0 takes no
+       surplus.
+   * - 0x008
+     - GUARANTEE
+     - [23:0] GUARANTEE
+     - RW Sh
+     - 0x0
+     - Guaranteed power, management only.
+   * - 0x00C
+     - CAP
+     - [23:0] CAP
+     - RW Sh
+     - 0xFFFFFF
+     - Hard cap, management only.
+   * - 0x010
+     - RANK
+     - [2:0] RANK
+     - RW Sh
+     - p
+     - Strict-priority rank (0 first), management only. Resets to the
+       partition index.
+   * - 0x014
+     - BUDGET
+     - [23:0] BUDGET
+     - RO
+     - 0x0
+     - Budget from the last allocation.
+   * - 0x018
+     - AVG_PWR
+     - [23:0] AVG_PWR
+     - RO
+     - 0x0
+     - Average power over the last period.
+   * - 0x01C
+     - RATIO
+     - [5:0] RATIO
+     - RO
+     - 0x0
+     - Ratio last requested by the partition's PI loop.
+   * - 0x020
+     - ENERGY_LO
+     - [31:0] ENERGY[31:0]
+     - RO
+     - 0x0
+     - Low word of the 48-bit energy. The read loads ENERGY[47:32] into the
+       page's high-word latch.
+   * - 0x024
+     - ENERGY_HI
+     - [15:0] ENERGY[47:32]
+     - RO
+     - 0x0
+     - High-word latch of the page.
+
+Read the energy low word first and the high word next. Each page has its own
+latch, which changes only when that page's ENERGY_LO is read successfully, so
+the pair is consistent even if the counter advances in between or another
+page is read in between. A read of ENERGY_HI without a prior ENERGY_LO read
+returns the latch as last loaded (0 after reset).
+
+Interrupts
+----------
+
+IRQ_STATUS holds one bit per cause. The telemetry unit sets a bit in every
+cycle its cause is present. Writing 1 to a bit of IRQ_STATUS (in a byte whose
+strobe is set) sends a one-cycle clear for that bit in cycle 3 of the write,
+so the bit reads as 0 from cycle 4 unless its cause is still present. If a cause is present in the clear
+cycle the bit stays set. Writing 0 has no effect. The interrupt output is the
+OR of the status bits enabled in IRQ_EN.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - Thermal warn on any sensor
+   * - 1
+     - Thermal trip on any sensor
+   * - 2
+     - Faulted sensor
+   * - 3
+     - PROCHOT
+   * - 4
+     - Peak-current throttle on any domain
+   * - 5
+     - Sustained-current limit active on any domain
+   * - 6
+     - Estimate overrun on any core
+   * - 7
+     - Socket or domain oversubscription
+   * - 8
+     - Core mapped to a partition that is not in use
+   * - 9
+     - Regulator or clock handshake timeout
+
+Shadowed registers
+------------------
+
+MODE, WINDOW_CYCLES, PERIOD_WINDOWS, BUCKET_WINDOWS, SOCKET_LIMIT, KP, KI,
+GAIN_SHIFT, CORE_MAP and the partition registers DEMAND, WEIGHT, GUARANTEE,
+CAP and RANK have a pending and an active copy. A write changes the pending
+copy, and a read returns the pending copy. The active copy is the one the
+other units use.
+
+The active copies load from the pending copies on the clock edge at the end of
+the cycle in which the period strobe is high, so the units see the new values
+from the cycle after the strobe. A write whose state change falls in the
+cycle of the strobe (cycle 2 of the write) updates the pending copy after the
+load, so it takes effect at the following boundary. Every register that is
+not shadowed takes effect from cycle 3 of its write, when its consumer next
+uses it.
+
+The three timebase registers load as a group and may wait one extra period.
+A write to any of them starts the computation of the reciprocal of the pending
+PERIOD_WINDOWS, which PERIOD_RECIP shows once the group is active. The group
+loads at the first period strobe that comes 28 or more cycles after cycle 2 of
+the last timebase write. A strobe 27 cycles after it leaves the group pending,
+and a strobe 28 cycles after it loads the group. At a boundary where the group
+stays pending, the rest of the shadowed registers load as usual.
+PERIOD_RECIP therefore always matches the active PERIOD_WINDOWS.
+STATUS.TB_PENDING is 1 from cycle 3 of a timebase write until the group loads.
+Every accepted timebase write counts, even one that leaves the value unchanged
+(for example with every strobe 0).
+To change the timebase at a known boundary, take the B response at least 32
+cycles before its strobe.
+
+Timebase
+--------
+
+The timebase counts windows, periods and buckets from the active timebase and
+drives three one-cycle strobes to the other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Strobe
+     - High for one cycle
+   * - Window
+     - every WINDOW_CYCLES cycles
+   * - Period
+     - with the window strobe that completes PERIOD_WINDOWS windows
+   * - Bucket
+     - with the window strobe that completes BUCKET_WINDOWS windows
+
+Counting the first cycle after reset is released as cycle 0, the first window
+strobe is in cycle WINDOW_CYCLES - 1 (399 at reset values), the first period
+strobe comes with the 100th window strobe (cycle 39,999) and the first bucket
+strobe with the 1,000th (cycle 399,999). Periods and buckets are counted
+independently, so at reset values every tenth period strobe is also a bucket
+strobe.
+
+When the timebase group loads at a boundary, the window and period counts
+restart with the new values, so the next window is WINDOW_CYCLES (new) cycles
+long and the next period strobe comes after PERIOD_WINDOWS (new) windows. A
+bucket in progress ends after at most BUCKET_WINDOWS (new) further windows.
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Read and write of one register in the same cycle (read sampled in
+       cycle 2 of the write)
+     - The read returns the value before the write. A read sees the write if
+       its AR handshake is in cycle 2 of the write or later.
+   * - Write in the cycle of a period boundary
+     - The active copy loads the old pending value and the pending copy takes
+       the written value after the load, which becomes active at the next
+       boundary.
+   * - Mode or allocator write while the allocator or PI loops run
+     - Only the pending copy changes. The running allocation uses the active
+       copy.
+   * - Timebase write that would give a window below 200 cycles or a period
+       below 4,000 cycles
+     - SLVERR and no change.
+   * - Timebase write whose cycle 2 is less than 28 cycles before the period
+       strobe
+     - The timebase group waits for the next boundary. The other shadowed
+       registers load as usual.
+   * - Status set and write-one-to-clear of the same bit in one cycle
+     - The bit stays set.
+   * - AW before W, W before AW, or both together
+     - The same result. The write completes after the later of the two.
+   * - Read and write in flight at the same time, to different registers
+     - The two are independent and the order of their responses is free.
+   * - Energy low-word read by one page while another page reads its high
+       word
+     - No effect on each other, each page has its own latch.

@@ -1,0 +1,272 @@
+/* Kaimai-PCC register map */
+
+#ifndef KPC_REGS_H
+#define KPC_REGS_H
+
+#define KPC_BIT(n) (1u << (n))
+#define KPC_FIELD(msb, lsb) ((0xFFFFFFFFu >> (31u - (msb))) & ~((1u << (lsb)) - 1u))
+
+/* Requester IDs (AWUSER, ARUSER) */
+#define KPC_REQ_PART(p) ((unsigned)(p))
+#define KPC_REQ_MGMT 8u
+
+#define KPC_NUM_CORES 32u
+#define KPC_NUM_DOMAINS 8u
+#define KPC_NUM_PARTS 8u
+#define KPC_NUM_SENSORS 32u
+#define KPC_NUM_EVENTS 16u
+#define KPC_NUM_RATIOS 64u
+#define KPC_NUM_COUNTERS 128u
+
+/* Global block */
+#define KPC_ID 0x0000u
+#define KPC_CTRL 0x0004u
+#define KPC_MODE 0x0008u
+#define KPC_STATUS 0x000Cu
+#define KPC_WINDOW_CYCLES 0x0010u
+#define KPC_PERIOD_WINDOWS 0x0014u
+#define KPC_BUCKET_WINDOWS 0x0018u
+#define KPC_PERIOD_RECIP 0x001Cu
+#define KPC_SOCKET_LIMIT 0x0020u
+#define KPC_KP 0x0024u
+#define KPC_KI 0x0028u
+#define KPC_GAIN_SHIFT 0x002Cu
+#define KPC_RATIO_LIMITS 0x0030u
+#define KPC_GUARD_MARGIN 0x0034u
+#define KPC_VF_GUARD 0x0038u
+#define KPC_HS_TIMEOUT 0x003Cu
+#define KPC_DROOP_DISP 0x0040u
+#define KPC_RAMP_INTERVAL 0x0044u
+#define KPC_STAGGER_INTERVAL 0x0048u
+#define KPC_DISPATCH_LEVELS 0x004Cu
+#define KPC_IDLE_THR 0x0050u
+#define KPC_WEIGHT_SHIFT 0x0054u
+#define KPC_HEADROOM 0x0058u
+#define KPC_THERM_HYST 0x005Cu
+#define KPC_SENSOR_RANGE 0x0060u
+#define KPC_STUCK 0x0064u
+#define KPC_PEAK_HYST 0x0068u
+#define KPC_SUST_WINDOW 0x006Cu
+#define KPC_IRQ_STATUS 0x0070u
+#define KPC_IRQ_EN 0x0074u
+#define KPC_SOCKET_PWR 0x0078u
+#define KPC_SENSOR_WARN 0x007Cu
+#define KPC_SENSOR_TRIP 0x0080u
+#define KPC_SENSOR_FAULT 0x0084u
+#define KPC_OVERRUN 0x0088u
+
+#define KPC_ID_VALUE 0x4B504301u
+
+#define KPC_CTRL_DROOP_EN KPC_BIT(0)
+#define KPC_CTRL_CAP_EN KPC_BIT(1)
+#define KPC_CTRL_DVFS_EN KPC_BIT(2)
+#define KPC_CTRL_GUARD_EN KPC_BIT(3)
+
+#define KPC_MODE_POLICY_MASK KPC_FIELD(1, 0)
+#define KPC_MODE_POLICY_SHIFT 0u
+#define KPC_MODE_ACTION_MASK KPC_FIELD(5, 4)
+#define KPC_MODE_ACTION_SHIFT 4u
+#define KPC_MODE_PARTS_MASK KPC_FIELD(11, 8)
+#define KPC_MODE_PARTS_SHIFT 8u
+#define KPC_POLICY_FAIR 0u
+#define KPC_POLICY_STRICT 1u
+#define KPC_POLICY_HARD_CAP 2u
+#define KPC_ACTION_STRETCH 0u
+#define KPC_ACTION_THROTTLE 1u
+#define KPC_ACTION_BOTH 2u
+
+#define KPC_STATUS_ALLOC_BUSY KPC_BIT(0)
+#define KPC_STATUS_PI_BUSY KPC_BIT(1)
+#define KPC_STATUS_DVFS_ACTIVE KPC_BIT(2)
+#define KPC_STATUS_PROCHOT KPC_BIT(3)
+#define KPC_STATUS_SOCKET_OVERSUB KPC_BIT(4)
+#define KPC_STATUS_VF_OK KPC_BIT(5)
+#define KPC_STATUS_TB_PENDING KPC_BIT(6)
+
+#define KPC_WINDOW_CYCLES_MIN 200u
+#define KPC_PERIOD_CYCLES_MIN 4000u
+#define KPC_RECIP_MASK KPC_FIELD(24, 0)
+
+#define KPC_RATIO_LIMITS_FLOOR_MASK KPC_FIELD(5, 0)
+#define KPC_RATIO_LIMITS_FLOOR_SHIFT 0u
+#define KPC_RATIO_LIMITS_CEIL_MASK KPC_FIELD(13, 8)
+#define KPC_RATIO_LIMITS_CEIL_SHIFT 8u
+
+#define KPC_DROOP_DISP_SHIFT(level) (4u * (level))
+#define KPC_DROOP_DISP_MASK(level) (0xFu << KPC_DROOP_DISP_SHIFT(level))
+
+#define KPC_DISPATCH_LEVELS_WAKE_MASK KPC_FIELD(3, 0)
+#define KPC_DISPATCH_LEVELS_WAKE_SHIFT 0u
+#define KPC_DISPATCH_LEVELS_THROTTLE_MASK KPC_FIELD(11, 8)
+#define KPC_DISPATCH_LEVELS_THROTTLE_SHIFT 8u
+
+#define KPC_SENSOR_RANGE_MIN_MASK KPC_FIELD(11, 0)
+#define KPC_SENSOR_RANGE_MIN_SHIFT 0u
+#define KPC_SENSOR_RANGE_MAX_MASK KPC_FIELD(27, 16)
+#define KPC_SENSOR_RANGE_MAX_SHIFT 16u
+
+#define KPC_STUCK_BUCKETS_MASK KPC_FIELD(7, 0)
+#define KPC_STUCK_BUCKETS_SHIFT 0u
+#define KPC_STUCK_DELTA_MASK KPC_FIELD(31, 16)
+#define KPC_STUCK_DELTA_SHIFT 16u
+
+#define KPC_SUST_WINDOW_MIN 1u
+#define KPC_SUST_WINDOW_MAX 64u
+
+/* Interrupt status and enable bits */
+#define KPC_IRQ_WARN KPC_BIT(0)
+#define KPC_IRQ_TRIP KPC_BIT(1)
+#define KPC_IRQ_FAULT KPC_BIT(2)
+#define KPC_IRQ_PROCHOT KPC_BIT(3)
+#define KPC_IRQ_PEAK KPC_BIT(4)
+#define KPC_IRQ_SUSTAINED KPC_BIT(5)
+#define KPC_IRQ_OVERRUN KPC_BIT(6)
+#define KPC_IRQ_OVERSUB KPC_BIT(7)
+#define KPC_IRQ_MAP_ERROR KPC_BIT(8)
+#define KPC_IRQ_TIMEOUT KPC_BIT(9)
+#define KPC_IRQ_ALL KPC_FIELD(9, 0)
+
+/* Domain block */
+#define KPC_DOM_BASE(d) (0x0200u + 0x40u * (unsigned)(d))
+#define KPC_DOM_HOLD_TIME(d) (KPC_DOM_BASE(d) + 0x00u)
+#define KPC_DOM_PROP_CEIL(d) (KPC_DOM_BASE(d) + 0x04u)
+#define KPC_DOM_DROOP_THR(d) (KPC_DOM_BASE(d) + 0x08u)
+#define KPC_DOM_THERM_RATIO(d) (KPC_DOM_BASE(d) + 0x0Cu)
+#define KPC_DOM_PEAK_LIMIT(d) (KPC_DOM_BASE(d) + 0x10u)
+#define KPC_DOM_SUST_LIMIT(d) (KPC_DOM_BASE(d) + 0x14u)
+#define KPC_DOM_CAP_MIN(d) (KPC_DOM_BASE(d) + 0x18u)
+#define KPC_DOM_CAP_MAX(d) (KPC_DOM_BASE(d) + 0x1Cu)
+#define KPC_DOM_STATE(d) (KPC_DOM_BASE(d) + 0x20u)
+#define KPC_DOM_REQ_RATIO(d) (KPC_DOM_BASE(d) + 0x24u)
+#define KPC_DOM_FLAGS(d) (KPC_DOM_BASE(d) + 0x28u)
+#define KPC_DOM_CAP(d) (KPC_DOM_BASE(d) + 0x2Cu)
+#define KPC_DOM_CURRENT(d) (KPC_DOM_BASE(d) + 0x30u)
+#define KPC_DOM_POWER(d) (KPC_DOM_BASE(d) + 0x34u)
+
+#define KPC_DROOP_THR_SHIFT(level) (8u * ((level) - 1u))
+#define KPC_DROOP_THR_MASK(level) (0x3Fu << KPC_DROOP_THR_SHIFT(level))
+#define KPC_DROOP_THR_HYST_MASK KPC_FIELD(29, 24)
+#define KPC_DROOP_THR_HYST_SHIFT 24u
+
+#define KPC_THERM_RATIO_CEIL_MASK KPC_FIELD(5, 0)
+#define KPC_THERM_RATIO_CEIL_SHIFT 0u
+#define KPC_THERM_RATIO_FLOOR_MASK KPC_FIELD(13, 8)
+#define KPC_THERM_RATIO_FLOOR_SHIFT 8u
+
+#define KPC_DOM_STATE_RATIO_MASK KPC_FIELD(5, 0)
+#define KPC_DOM_STATE_RATIO_SHIFT 0u
+#define KPC_DOM_STATE_RATIO_NEXT_MASK KPC_FIELD(13, 8)
+#define KPC_DOM_STATE_RATIO_NEXT_SHIFT 8u
+#define KPC_DOM_STATE_F_BUSY KPC_BIT(16)
+#define KPC_DOM_STATE_VCODE_MASK KPC_FIELD(31, 24)
+#define KPC_DOM_STATE_VCODE_SHIFT 24u
+
+#define KPC_DOM_FLAGS_PEAK_THR KPC_BIT(0)
+#define KPC_DOM_FLAGS_SUST_ACTIVE KPC_BIT(1)
+#define KPC_DOM_FLAGS_TIMEOUT KPC_BIT(2)
+#define KPC_DOM_FLAGS_OVERSUB KPC_BIT(3)
+#define KPC_DOM_FLAGS_STRETCH KPC_BIT(4)
+
+/* Sensor block */
+#define KPC_SENSOR(s) (0x0100u + 4u * (unsigned)(s))
+#define KPC_SENSOR_WARN_MASK KPC_FIELD(11, 0)
+#define KPC_SENSOR_WARN_SHIFT 0u
+#define KPC_SENSOR_TRIP_MASK KPC_FIELD(27, 16)
+#define KPC_SENSOR_TRIP_SHIFT 16u
+#define KPC_SENSOR_MASK KPC_BIT(31)
+
+/* Core block */
+#define KPC_CORE_MAP(c) (0x0400u + 4u * (unsigned)(c))
+#define KPC_CORE_EST(c) (0x0480u + 4u * (unsigned)(c))
+#define KPC_CORE_BUDGET(c) (0x0500u + 4u * (unsigned)(c))
+#define KPC_CORE_GUARD(c) (0x0580u + 4u * (unsigned)(c))
+#define KPC_CORE_MAP_PART_MASK KPC_FIELD(2, 0)
+
+/* Tables */
+#define KPC_WEIGHT(e) (0x0600u + 4u * (unsigned)(e))
+#define KPC_VF_MIN(r) (0x0700u + 4u * (unsigned)(r))
+#define KPC_LEAK(v, t) (0x0800u + 4u * (8u * (unsigned)(v) + (unsigned)(t)))
+#define KPC_BASELINE(d, i) (0x0A00u + 4u * (16u * (unsigned)(d) + (unsigned)(i)))
+
+/* Telemetry counters */
+#define KPC_COUNTER(i) (0x0C00u + 4u * (unsigned)(i))
+#define KPC_CNT_STRETCH(c) ((unsigned)(c))
+#define KPC_CNT_DISP_LIMITED(c) (32u + (unsigned)(c))
+#define KPC_CNT_DROOP_EVENTS(c) (64u + (unsigned)(c))
+#define KPC_CNT_THERMAL(d) (96u + (unsigned)(d))
+#define KPC_CNT_PEAK_THR(d) (104u + (unsigned)(d))
+
+/* Partition pages */
+#define KPC_PART_BASE(p) (0x8000u + 0x1000u * (unsigned)(p))
+#define KPC_PART_DEMAND(p) (KPC_PART_BASE(p) + 0x000u)
+#define KPC_PART_WEIGHT(p) (KPC_PART_BASE(p) + 0x004u)
+#define KPC_PART_GUARANTEE(p) (KPC_PART_BASE(p) + 0x008u)
+#define KPC_PART_CAP(p) (KPC_PART_BASE(p) + 0x00Cu)
+#define KPC_PART_RANK(p) (KPC_PART_BASE(p) + 0x010u)
+#define KPC_PART_BUDGET(p) (KPC_PART_BASE(p) + 0x014u)
+#define KPC_PART_AVG_PWR(p) (KPC_PART_BASE(p) + 0x018u)
+#define KPC_PART_RATIO(p) (KPC_PART_BASE(p) + 0x01Cu)
+#define KPC_PART_ENERGY_LO(p) (KPC_PART_BASE(p) + 0x020u)
+#define KPC_PART_ENERGY_HI(p) (KPC_PART_BASE(p) + 0x024u)
+
+/* Field widths */
+#define KPC_PWR_MASK KPC_FIELD(23, 0)
+#define KPC_PWR_CORE_MASK KPC_FIELD(15, 0)
+#define KPC_RATIO_MASK KPC_FIELD(5, 0)
+#define KPC_VCODE_MASK KPC_FIELD(7, 0)
+#define KPC_TEMP_MASK KPC_FIELD(11, 0)
+#define KPC_EVENT_WEIGHT_MASK KPC_FIELD(11, 0)
+#define KPC_PART_WEIGHT_MASK KPC_FIELD(7, 0)
+#define KPC_RANK_MASK KPC_FIELD(2, 0)
+#define KPC_GAIN_SHIFT_MASK KPC_FIELD(4, 0)
+#define KPC_ENERGY_HI_MASK KPC_FIELD(15, 0)
+
+/* Reset values */
+#define KPC_RST_CTRL 0x00000000u
+#define KPC_RST_MODE 0x00000100u
+#define KPC_RST_WINDOW_CYCLES 400u
+#define KPC_RST_PERIOD_WINDOWS 100u
+#define KPC_RST_BUCKET_WINDOWS 1000u
+#define KPC_RST_PERIOD_RECIP 167772u
+#define KPC_RST_SOCKET_LIMIT 0x00FFFFFFu
+#define KPC_RST_KP 0u
+#define KPC_RST_KI 0u
+#define KPC_RST_GAIN_SHIFT 0u
+#define KPC_RST_RATIO_LIMITS 0x00001408u
+#define KPC_RST_GUARD_MARGIN 0x00000400u
+#define KPC_RST_VF_GUARD 2u
+#define KPC_RST_HS_TIMEOUT 4000u
+#define KPC_RST_DROOP_DISP 0x000048CFu
+#define KPC_RST_RAMP_INTERVAL 100u
+#define KPC_RST_STAGGER_INTERVAL 100u
+#define KPC_RST_DISPATCH_LEVELS 0x00000404u
+#define KPC_RST_IDLE_THR 0x00000100u
+#define KPC_RST_WEIGHT_SHIFT 10u
+#define KPC_RST_HEADROOM 32u
+#define KPC_RST_THERM_HYST 16u
+#define KPC_RST_SENSOR_RANGE 0x0FFE0001u
+#define KPC_RST_STUCK 0x08000010u
+#define KPC_RST_PEAK_HYST 0x00000040u
+#define KPC_RST_SUST_WINDOW 16u
+#define KPC_RST_IRQ_EN 0u
+#define KPC_RST_DOM_HOLD_TIME 64u
+#define KPC_RST_DOM_PROP_CEIL 1u
+#define KPC_RST_DOM_DROOP_THR 0x0204080Cu
+#define KPC_RST_DOM_THERM_RATIO 0x00000810u
+#define KPC_RST_DOM_PEAK_LIMIT 0x0000FFFFu
+#define KPC_RST_DOM_SUST_LIMIT 0x0000FFFFu
+#define KPC_RST_DOM_CAP_MIN 0u
+#define KPC_RST_DOM_CAP_MAX 0x00FFFFFFu
+#define KPC_RST_SENSOR 0x0E000C00u
+#define KPC_RST_CORE_MAP 0u
+#define KPC_RST_WEIGHT 0u
+#define KPC_RST_VF_MIN(r) (60u + 3u * (unsigned)(r))
+#define KPC_RST_LEAK 0u
+#define KPC_RST_BASELINE 0u
+#define KPC_RST_PART_DEMAND 0u
+#define KPC_RST_PART_WEIGHT 1u
+#define KPC_RST_PART_GUARANTEE 0u
+#define KPC_RST_PART_CAP 0x00FFFFFFu
+#define KPC_RST_PART_RANK(p) ((unsigned)(p))
+
+#endif
