@@ -18,6 +18,7 @@ rtl/kpc_cur_lim.sv
 rtl/kpc_therm.sv
 rtl/kpc_alloc.sv
 rtl/kpc_pi.sv
+rtl/kpc_dvfs_fsm.sv
 rtl/kpc_dvfs_seq.sv
 rtl/kpc_telem.sv
 rtl/kpc_top.sv

@@ -1,0 +1,363 @@
+DVFS sequencing
+===============
+
+``kpc_dvfs_seq`` moves the voltage and frequency of each of the eight domains
+to its target through a safe order. Every domain has its own sequencer with
+two four-phase handshake channels, one to the regulator controller (voltage
+code, ``req``/``ack``) and one to the clock generator (ratio, ``req``/``lock``).
+A raise is voltage first, a lowering is frequency first, so the rail is never
+below the table minimum of the ratio the clock runs at. The targets come from
+the PI loops and from the thermal unit. The sequencer also brings each domain
+to a known operating point after reset, and it is switched on and off by
+``DVFS_EN``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Port
+     - Dir
+     - Use
+   * - ``tick_i``
+     - in
+     - ``period`` closes the peak-throttle history (see Raise holds).
+   * - ``glob_i``
+     - in
+     - Fields read: ``dvfs_en``, ``vf_guard``, ``hs_timeout``.
+   * - ``dom_i[d]``
+     - in
+     - Fields read: ``therm_ceil``, ``therm_floor``.
+   * - ``vf_min_i[r]``
+     - in
+     - Minimum voltage code of ratio ``r``, non-decreasing in ``r``. Changes
+       only while ``active_o`` is low.
+   * - ``ratio_valid_i``, ``dom_ratio_i[d]``
+     - in
+     - PI requests, sampled only in the cycle of ``ratio_valid_i``.
+   * - ``dom_warn_i[d]``
+     - in
+     - Thermal warn level. Caps the target at ``therm_ceil``.
+   * - ``dom_floor_i[d]``
+     - in
+     - Trip, faulted sensor or PROCHOT level. Forces the target to
+       ``therm_floor``.
+   * - ``dom_stretch_i[d]``
+     - in
+     - Droop stretch active in the domain. Holds off frequency raises.
+   * - ``peak_thr_i[d]``
+     - in
+     - Peak-current throttle level. Holds off raises.
+   * - ``vr_rsp_i[d].ack``, ``cg_rsp_i[d].lock``
+     - in
+     - Acknowledges of the two handshakes.
+   * - ``vr_req_o[d]``
+     - out
+     - ``req`` and ``code`` to the regulator controller (registered).
+   * - ``cg_req_o[d]``
+     - out
+     - ``req`` and ``ratio`` to the clock generator (registered).
+   * - ``dom_state_o[d]``
+     - out
+     - Operating point (registered), see below.
+   * - ``dom_held_o[d]``
+     - out
+     - Target held below the PI request (registered level).
+   * - ``timeout_o[d]``
+     - out
+     - A handshake of the domain is overdue (level).
+   * - ``active_o``
+     - out
+     - Sequencer enabled (registered level).
+
+Operating point
+---------------
+
+Each domain keeps the following state. The first three fields are what
+``dom_state_o`` shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - State
+     - Reset
+     - Meaning
+   * - ``R`` (``ratio``)
+     - boot ratio
+     - Locked ratio. Loaded with the requested ratio in the cycle after
+       ``lock`` is seen high.
+   * - ``ratio_next``
+     - boot ratio
+     - The ratio on ``cg_req_o`` while ``f_busy`` is high, else ``R``.
+   * - ``f_busy``
+     - 0
+     - High from the first cycle of the clock request through the cycle in
+       which ``lock`` is first seen high.
+   * - ``Vc`` (``vcode``)
+     - 255
+     - Last acknowledged code. Loaded with the requested code in the cycle
+       after ``ack`` is seen high. The reset value stands for an unknown rail.
+   * - ``Q`` (PI request)
+     - boot ratio
+     - ``dom_ratio_i[d]`` of the last ``ratio_valid_i``. Kept across disable.
+   * - sync phase
+     - ``VTOP``
+     - Resynchronization progress, see below.
+
+The boot ratio is ``Cfg.BootRatio`` (20 in the default build). The required
+code of ratio ``x`` and the top code are
+
+``need(x) = min(vf_min_i[x] + vf_guard, 255)``
+
+``top = need(63)``
+
+Both are computed from the table and ``vf_guard`` in the cycle of use.
+
+Target
+------
+
+The target ``T`` of domain ``d`` is evaluated in every cycle, so thermal
+requests act at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - ``T``
+   * - ``dom_floor_i[d]``
+     - ``therm_floor``, whatever ``dom_warn_i[d]`` and ``Q`` are
+   * - ``dom_warn_i[d]`` only
+     - ``min(Q, therm_ceil)``
+   * - neither
+     - ``Q``
+
+A forced floor above the PI request is a raise like any other.
+
+Handshakes
+----------
+
+A channel is idle, requesting or releasing. A handshake is launched from the
+idle phase only, and only when the channel's acknowledge input is low, which
+also keeps the four-phase order after a reset of the block alone. A channel
+that is idle with its acknowledge low is called free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Event
+   * - ``t``
+     - The sequencer decides to launch (rules below).
+   * - ``t + 1``
+     - ``req`` high with the new code or ratio. Both hold until the
+       acknowledge is seen.
+   * - ``a`` (first cycle with the acknowledge high, ``a >= t + 1``)
+     - The acknowledge is seen.
+   * - ``a + 1``
+     - ``req`` low. ``Vc`` or ``R`` takes the requested value.
+   * - ``z`` (first cycle after ``a`` with the acknowledge low)
+     - The acknowledge is seen low.
+   * - ``z + 1``
+     - The channel is idle and can launch again in this cycle.
+
+Each domain launches at most one handshake per cycle. Launches need
+``active_o`` and ``dvfs_en`` both high in the cycle of the decision.
+
+Decision rules
+--------------
+
+In every cycle each domain checks the rules below in order and applies the
+first that matches. The floor rule looks only at the clock channel. Every
+other rule needs both channels free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 46 30
+
+   * - Rule
+     - Sync phase
+     - Condition
+     - Launch
+   * - F
+     - ``FBOOT``
+     - ``dom_floor_i[d]``, clock channel free
+     - clock to ``therm_floor``
+   * - F
+     - ``SETTLE``, ``RUN``
+     - ``dom_floor_i[d]``, clock channel free, ``therm_floor < R``
+     - clock to ``therm_floor``
+   * - S1
+     - ``VTOP``
+     - both free
+     - voltage to ``top``
+   * - S2
+     - ``FBOOT``
+     - both free
+     - clock to the boot ratio
+   * - S3
+     - ``SETTLE``
+     - both free
+     - voltage to ``need(R)``
+   * - 1
+     - ``RUN``
+     - ``Vc < need(R)``
+     - voltage to ``need(R)``
+   * - 2
+     - ``RUN``
+     - ``T > R``, no peak hold, ``Vc < need(T)``
+     - voltage to ``need(T)``
+   * - 3
+     - ``RUN``
+     - ``T > R``, no peak hold, no stretch, ``Vc >= need(T)``
+     - clock to ``T``
+   * - 4
+     - ``RUN``
+     - ``T < R``
+     - clock to ``T``
+   * - 5
+     - ``RUN``
+     - ``T == R``, ``Vc > need(R)``
+     - voltage to ``need(R)``
+
+Rule F runs beside an open voltage handshake. This is safe because the rail
+is at least ``need(R)``, and a non-decreasing table makes that at least the
+minimum of the floor ratio. Rule 1 repairs a rail left below the minimum by a
+table or guardband change while the sequencer was disabled. It fires on the
+first decision after the enable, before any other rule except F, and the
+domain waits for its acknowledge before anything else. A domain whose target
+is above ``R`` but is held (peak hold, or stretch with the voltage already
+up) keeps its raised voltage and waits.
+
+Together the rules keep these invariants once the domain is in ``RUN``: the
+acknowledged code is never below ``vf_min_i[R]``, and while ``f_busy`` is high
+it is at least the minimum of both ``R`` and ``ratio_next``.
+
+Raise holds
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Hold
+     - Condition
+   * - Stretch
+     - ``dom_stretch_i[d]`` high in the cycle of the decision. Blocks rule 3
+       only, so the voltage can still rise ahead of the clock.
+   * - Peak
+     - ``peak_thr_i[d]`` high now, or in any earlier cycle of the current
+       period, or in any cycle of the last complete period. Blocks rules 2
+       and 3.
+
+A period ends with the cycle of ``tick_i.period``, which counts to the period
+that it ends. Neither hold blocks rules F, S1 to S3, 1, 4 or 5.
+
+``dom_held_o[d]`` is registered. It is high in cycle ``t + 1`` if in cycle
+``t`` either ``T < Q``, or ``T > R`` and the stretch or peak hold is active.
+
+Resynchronization
+-----------------
+
+After reset the block knows neither the rail nor the clock of a domain, so
+the domain starts in phase ``VTOP`` and resynchronizes on the first enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Phase
+     - Work
+     - Leaves
+   * - ``VTOP``
+     - Voltage to ``top`` (rule S1). A floor request waits, because the
+       clock ratio is unknown.
+     - to ``FBOOT`` when that ``ack`` is seen
+   * - ``FBOOT``
+     - Clock to the boot ratio (rule S2), or to ``therm_floor`` under a floor
+       request (rule F)
+     - to ``SETTLE`` when ``lock`` is seen
+   * - ``SETTLE``
+     - Voltage to ``need(R)`` (rule S3)
+     - to ``RUN`` when that ``ack`` is seen
+   * - ``RUN``
+     - Rules F and 1 to 5
+     - only by reset
+
+A disable in the middle of resynchronization keeps the phase, and the next
+enable continues from it. Only a reset returns a domain to ``VTOP``.
+
+Enable and disable
+------------------
+
+``active_o`` rises in the cycle after ``dvfs_en`` is seen high. After
+``dvfs_en`` is seen low, no domain launches a handshake, the open handshakes
+run to completion, and ``active_o`` falls in the cycle after the first cycle
+in which every channel of every domain is idle. Each domain keeps ``R``,
+``Vc``, ``Q`` and its sync phase across the disable. ``Q`` keeps sampling
+``ratio_valid_i`` while the sequencer is disabled.
+
+``dvfs_en`` high for a single cycle raises ``active_o`` for one cycle and
+launches nothing. A ``dvfs_en`` that returns high before ``active_o`` has
+fallen keeps ``active_o`` high, and launches resume in the first cycle with
+both high.
+
+Timeout
+-------
+
+The age of an open handshake is 0 in the first cycle of its request and
+counts up by one per cycle until the channel is idle again, saturating at
+65535. ``timeout_o[d]`` is high in every cycle in which a channel of domain
+``d`` is open with an age of at least ``hs_timeout``. It is therefore a level
+that rises ``hs_timeout`` cycles after the request rose and falls in the cycle
+in which the channel is idle again. ``hs_timeout`` of 0 turns the timeout off.
+The sequencer keeps waiting after a timeout, and a floor request still lowers
+the clock past a silent regulator through rule F.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Floor request while a voltage raise is open
+     - Rule F launches the clock handshake to ``therm_floor`` in the same
+       cycle. The raise completes, and after the floor lock and the voltage
+       release rule 5 lowers the rail to ``need(therm_floor)``.
+   * - Floor request while a clock handshake is open
+     - The floor waits for that handshake to finish, then rule F fires in the
+       first cycle the clock channel is free. The floor ratio is reached
+       within two lock times of the request.
+   * - Floor request with a silent regulator
+     - The clock handshake to the floor completes, the voltage handshake
+       stays open with ``timeout_o`` high.
+   * - PI strobe while a handshake is open
+     - ``Q`` changes at once. The open handshake completes unchanged and the
+       next decision uses the new target.
+   * - Warn and floor together
+     - ``T = therm_floor``.
+   * - Target change between the voltage and the clock step of a raise
+     - The voltage step completes. The next decision uses the new target, and
+       a voltage above need is lowered by rule 5 once ``T == R``.
+   * - Enable and disable back to back
+     - See Enable and disable.
+   * - Floor request during ``VTOP``
+     - Waits for the top code to be acknowledged.
+   * - Reset during a handshake
+     - ``req`` falls at once. After reset the domain waits for the acknowledge
+       to fall before any launch, and resynchronizes on the next enable.
+
+Reset
+-----
+
+The block reset clears every request, returns every domain to ``VTOP`` with
+the reset values above and drops ``active_o``. During reset no request is
+raised. ``vr_req_o.code`` resets to 0 and ``cg_req_o.ratio`` to the boot
+ratio.

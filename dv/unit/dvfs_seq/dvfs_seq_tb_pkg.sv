@@ -1,0 +1,254 @@
+// DVFS sequencer testbench classes
+
+package dvfs_seq_tb_pkg;
+
+  localparam int NumRatios = 64;
+  localparam int TopRatio = NumRatios - 1;
+  localparam int AgeMax = 65535;
+
+  typedef enum int {
+    SyncVtop,
+    SyncFboot,
+    SyncSettle,
+    SyncRun
+  } sync_e;
+
+  // Four-phase responder for a regulator or a clock generator
+  class hs_device;
+    string name;
+    int value;
+    int pend_value;
+    bit pending;
+    bit ack;
+    int phase;
+    int count;
+    int max_rise;
+    int max_fall;
+    bit silent;
+    int acks;
+
+    function new(string name, int value, int max_rise, int max_fall);
+      this.name = name;
+      this.value = value;
+      this.max_rise = max_rise;
+      this.max_fall = max_fall;
+      pending = 0;
+      ack = 0;
+      phase = 0;
+      silent = 0;
+      acks = 0;
+    endfunction
+
+    // Advance one cycle with the request seen in this cycle
+    function void step(bit req, int req_value);
+      case (phase)
+        0: begin
+          if (req) begin
+            pend_value = req_value;
+            pending = 1;
+            count = $urandom_range(max_rise, 0);
+            phase = 1;
+          end
+        end
+        1: begin
+          if (!req) begin
+            // A request dropped without ack comes from a block reset. The
+            // device may or may not have reached the new value.
+            if ($urandom_range(1, 0) == 1) value = pend_value;
+            pending = 0;
+            phase   = 0;
+          end else if (!silent) begin
+            if (count == 0) begin
+              ack = 1;
+              value = pend_value;
+              pending = 0;
+              acks++;
+              phase = 2;
+            end else begin
+              count--;
+            end
+          end
+        end
+        2: begin
+          if (!req) begin
+            count = $urandom_range(max_fall, 0);
+            phase = 3;
+            if (count == 0) begin
+              ack   = 0;
+              phase = 0;
+            end
+          end
+        end
+        default: begin
+          if (count == 0) begin
+            ack   = 0;
+            phase = 0;
+          end else begin
+            count--;
+          end
+        end
+      endcase
+    endfunction
+  endclass
+
+  // Inputs of one domain in one cycle
+  typedef struct {
+    bit floor_req;
+    bit warn;
+    bit stretch;
+    bit peak;
+    int therm_ceil;
+    int therm_floor;
+  } dom_in_t;
+
+  // Spec reference of one domain sequencer
+  class seq_ref;
+    int dom;
+    int boot;
+    int ratio;
+    int vcode;
+    int pi_req;
+    sync_e sync;
+    bit rel_v;
+    bit rel_f;
+    int age_v;
+    int age_f;
+    bit open_v;
+    bit open_f;
+    bit peak_acc;
+    bit peak_last;
+    bit exp_launch_v;
+    bit exp_launch_f;
+    int exp_code;
+    int exp_ratio;
+    bit exp_held;
+
+    function new(int dom, int boot);
+      this.dom  = dom;
+      this.boot = boot;
+      reset();
+    endfunction
+
+    function void reset();
+      ratio = boot;
+      vcode = 255;
+      pi_req = boot;
+      sync = SyncVtop;
+      rel_v = 0;
+      rel_f = 0;
+      age_v = 0;
+      age_f = 0;
+      open_v = 0;
+      open_f = 0;
+      peak_acc = 0;
+      peak_last = 0;
+      exp_launch_v = 0;
+      exp_launch_f = 0;
+      exp_held = 0;
+    endfunction
+
+    static function int need(int table_min, int guard);
+      int sum = table_min + guard;
+      return (sum > 255) ? 255 : sum;
+    endfunction
+
+    function int target(dom_in_t in);
+      if (in.floor_req) return in.therm_floor;
+      if (in.warn && in.therm_ceil < pi_req) return in.therm_ceil;
+      return pi_req;
+    endfunction
+
+    function bit peak_hold(dom_in_t in);
+      return in.peak || peak_acc || peak_last;
+    endfunction
+
+    // Advance the state over the clock edge that ends a cycle
+    function void advance(bit req_v, int code_v, bit ack_v, bit req_f, int ratio_f, bit lock_f,
+                          bit ratio_valid, int pi_ratio, bit period, dom_in_t in);
+      if (sync == SyncVtop && req_v && ack_v) sync = SyncFboot;
+      else if (sync == SyncFboot && req_f && lock_f) sync = SyncSettle;
+      else if (sync == SyncSettle && req_v && ack_v) sync = SyncRun;
+      if (req_v && ack_v) vcode = code_v;
+      if (req_f && lock_f) ratio = ratio_f;
+      if (ratio_valid) pi_req = pi_ratio;
+      if (period) begin
+        peak_last = peak_acc || in.peak;
+        peak_acc  = 0;
+      end else if (in.peak) begin
+        peak_acc = 1;
+      end
+    endfunction
+
+    // Compute the open phases and ages of a new cycle
+    function void channels(bit req_v, bit req_f, bit prev_req_v, bit prev_req_f, bit prev_ack_v,
+                           bit prev_lock_f);
+      bit was_open_v = open_v;
+      bit was_open_f = open_f;
+      rel_v  = !req_v && (prev_req_v || rel_v) && prev_ack_v;
+      rel_f  = !req_f && (prev_req_f || rel_f) && prev_lock_f;
+      open_v = req_v || rel_v;
+      open_f = req_f || rel_f;
+      age_v  = !open_v ? 0 : !was_open_v ? 0 : (age_v < AgeMax) ? age_v + 1 : AgeMax;
+      age_f  = !open_f ? 0 : !was_open_f ? 0 : (age_f < AgeMax) ? age_f + 1 : AgeMax;
+    endfunction
+
+    function bit timeout(int hs_timeout);
+      if (hs_timeout == 0) return 0;
+      return (open_v && age_v >= hs_timeout) || (open_f && age_f >= hs_timeout);
+    endfunction
+
+    // Decide the launch of this cycle from the decision rules
+    function void decide(bit launch_en, bit ack_v, bit lock_f, dom_in_t in, int vf_min[NumRatios],
+                         int guard);
+      bit free_v = !open_v && !ack_v;
+      bit free_f = !open_f && !lock_f;
+      int t = target(in);
+      int need_r = need(vf_min[ratio], guard);
+      int need_t = need(vf_min[t], guard);
+      bit raise_ok = (t > ratio) && !peak_hold(in);
+      exp_launch_v = 0;
+      exp_launch_f = 0;
+      exp_held = (t < pi_req) || ((t > ratio) && (in.stretch || peak_hold(in)));
+      if (!launch_en) return;
+      if (in.floor_req && free_f && (sync == SyncFboot ||
+          (sync != SyncVtop && in.therm_floor < ratio))) begin
+        exp_launch_f = 1;
+        exp_ratio = in.therm_floor;
+      end else if (free_v && free_f) begin
+        case (sync)
+          SyncVtop: begin
+            exp_launch_v = 1;
+            exp_code = need(vf_min[TopRatio], guard);
+          end
+          SyncFboot: begin
+            exp_launch_f = 1;
+            exp_ratio = boot;
+          end
+          SyncSettle: begin
+            exp_launch_v = 1;
+            exp_code = need_r;
+          end
+          default: begin
+            if (vcode < need_r) begin
+              exp_launch_v = 1;
+              exp_code = need_r;
+            end else if (raise_ok && vcode < need_t) begin
+              exp_launch_v = 1;
+              exp_code = need_t;
+            end else if (raise_ok && !in.stretch) begin
+              exp_launch_f = 1;
+              exp_ratio = t;
+            end else if (t < ratio) begin
+              exp_launch_f = 1;
+              exp_ratio = t;
+            end else if (t == ratio && vcode > need_r) begin
+              exp_launch_v = 1;
+              exp_code = need_r;
+            end
+          end
+        endcase
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Build and run the DVFS sequencer unit testbench on fixed seeds
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${1:-$root/build/dvfs_seq}
+here=$root/dv/unit/dvfs_seq
+mkdir -p "$out"
+
+# Test name and seed, one run per line
+runs=(
+  "storm 1" "storm 2" "storm 3"
+  "reset_mid_raise 4" "reset_mid_raise 5"
+  "silent_floor 6" "silent_floor 7"
+  "table_raise 8"
+  "resync 9" "resync 10"
+)
+
+echo "build: kpc_dvfs_seq testbench in $out"
+verilator --binary --timing --assert -Wno-fatal -j 4 -O2 \
+  --x-assign unique --x-initial unique \
+  -CFLAGS "-O1 -march=x86-64" \
+  -Mdir "$out" -o Vtb_dvfs_seq --top-module tb_dvfs_seq \
+  "$root/rtl/kpc_pkg.sv" "$root/rtl/kpc_dvfs_fsm.sv" "$root/rtl/kpc_dvfs_seq.sv" \
+  "$here/dvfs_seq_tb_pkg.sv" "$here/tb_dvfs_seq.sv" > "$out/build.log" 2>&1 \
+  || { tail -n 30 "$out/build.log"; echo "TEST FAILED"; exit 1; }
+
+pass=0
+fail=0
+for entry in "${runs[@]}"; do
+  read -r name seed <<< "$entry"
+  log="$out/${name}_${seed}.log"
+  echo "run: $name seed $seed"
+  "$out/Vtb_dvfs_seq" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" > "$log" 2>&1
+  rc=$?
+  tail -n 4 "$log" | sed 's/^/  /'
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+    pass=$((pass + 1))
+  else
+    echo "  FAILED (exit $rc), log $log"
+    fail=$((fail + 1))
+  fi
+done
+
+echo "dvfs_seq: $pass passed, $fail failed"
+if [ $fail -eq 0 ]; then
+  echo "TEST PASSED"
+  exit 0
+fi
+echo "TEST FAILED"
+exit 1
