@@ -14,6 +14,9 @@ rtl/kpc_pwr_est_mac.sv
 rtl/kpc_pwr_est_leak.sv
 rtl/kpc_pwr_est_sum.sv
 rtl/kpc_pwr_est.sv
+rtl/kpc_cur_lim_rail.sv
+rtl/kpc_cur_lim_sock.sv
+rtl/kpc_cur_lim_sust.sv
 rtl/kpc_cur_lim.sv
 rtl/kpc_therm.sv
 rtl/kpc_alloc.sv

@@ -5,23 +5,113 @@ module kpc_cur_lim
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  tick_t                             tick_i,
-    input  glob_regs_t                        glob_i,
-    input  dom_regs_t  [Cfg.NumDomains-1:0]   dom_i,
-    input  dom_state_t [Cfg.NumDomains-1:0]   dom_state_i,
-    input  est_rec_t                          est_i,
-    input  cur_t                              plat_cur_limit_i,
-    output logic       [Cfg.NumDomains-1:0]   peak_thr_o,
-    output logic       [Cfg.NumDomains-1:0]   sust_active_o,
-    output pwr_t       [Cfg.NumDomains-1:0]   dom_cap_o,
-    output cur_t       [Cfg.NumDomains-1:0]   dom_cur_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  tick_t                           tick_i,
+    input  glob_regs_t                      glob_i,
+    input  dom_regs_t  [Cfg.NumDomains-1:0] dom_i,
+    input  dom_state_t [Cfg.NumDomains-1:0] dom_state_i,
+    input  est_rec_t                        est_i,
+    input  cur_t                            plat_cur_limit_i,
+    output logic       [Cfg.NumDomains-1:0] peak_thr_o,
+    output logic       [Cfg.NumDomains-1:0] sust_active_o,
+    output pwr_t       [Cfg.NumDomains-1:0] dom_cap_o,
+    output cur_t       [Cfg.NumDomains-1:0] dom_cur_o
 );
 
-  assign peak_thr_o = '0;
-  assign sust_active_o = '0;
-  assign dom_cap_o = '0;
-  assign dom_cur_o = '0;
+  localparam int unsigned ND = Cfg.NumDomains;
+  localparam int unsigned ScaledW = PwrCoreW + 5;
+  localparam int unsigned DomSumW = ScaledW + unsigned'($clog2(Cfg.CoresPerDomain));
+
+  cur_t     [ND-1:0]              peak_limit;
+  cur_t     [ND-1:0]              sust_limit;
+  pwr_t     [ND-1:0]              cap_min;
+  pwr_t     [ND-1:0]              cap_max;
+  vcode_t   [ND-1:0]              vcode;
+  logic     [ND-1:0][DomSumW-1:0] dom_p25;
+  logic     [ND-1:0]              rail_thr;
+  logic                           sock_thr;
+  logic                           sock_done;
+  logic                           cur_valid;
+  dom_idx_t                       cur_dom;
+  cur_t                           cur;
+  logic                           unused_tick;
+
+  // Only the window and bucket strobes are used
+  assign unused_tick = tick_i.period;
+
+  for (genvar d = 0; d < ND; d++) begin : g_fields
+    assign peak_limit[d] = dom_i[d].peak_limit;
+    assign sust_limit[d] = dom_i[d].sust_limit;
+    assign cap_min[d]    = dom_i[d].cap_min;
+    assign cap_max[d]    = dom_i[d].cap_max;
+    assign vcode[d]      = dom_state_i[d].vcode;
+  end
+
+  kpc_cur_lim_rail #(
+      .Cfg(Cfg)
+  ) u_rail (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .est_i           (est_i),
+      .peak_limit_i    (peak_limit),
+      .vcode_i         (vcode),
+      .plat_cur_limit_i(plat_cur_limit_i),
+      .peak_hyst_i     (glob_i.peak_hyst),
+      .thr_o           (rail_thr),
+      .dom_p25_o       (dom_p25)
+  );
+
+  kpc_cur_lim_sock #(
+      .Cfg    (Cfg),
+      .DomSumW(DomSumW)
+  ) u_sock (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .window_i        (tick_i.window),
+      .vcode_i         (vcode),
+      .dom_p25_i       (dom_p25),
+      .plat_cur_limit_i(plat_cur_limit_i),
+      .peak_hyst_i     (glob_i.peak_hyst),
+      .thr_o           (sock_thr),
+      .dom_cur_o       (dom_cur_o),
+      .cur_valid_o     (cur_valid),
+      .cur_dom_o       (cur_dom),
+      .cur_o           (cur),
+      .done_o          (sock_done)
+  );
+
+  kpc_cur_lim_sust #(
+      .Cfg(Cfg)
+  ) u_sust (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bucket_i        (tick_i.bucket),
+      .cur_valid_i     (cur_valid),
+      .cur_dom_i       (cur_dom),
+      .cur_i           (cur),
+      .win_done_i      (sock_done),
+      .sust_window_i   (glob_i.sust_window),
+      .bucket_windows_i(glob_i.bucket_windows),
+      .sust_limit_i    (sust_limit),
+      .cap_min_i       (cap_min),
+      .cap_max_i       (cap_max),
+      .vcode_i         (vcode),
+      .dom_cap_o       (dom_cap_o),
+      .sust_active_o   (sust_active_o)
+  );
+
+  // Either check throttles the domain
+  assign peak_thr_o = rail_thr | {ND{sock_thr}};
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_peak_is_or :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peak_thr_o == (rail_thr | {ND{sock_thr}}));
+
+  a_sock_flag_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sock_thr |-> &peak_thr_o);
+`endif
 
 endmodule

@@ -500,8 +500,9 @@ Domain d occupies 0x0200 + 0x40 * d to 0x023F + 0x40 * d.
      - CAP
      - [23:0] CAP
      - RO
-     - 0x0
-     - Domain budget cap from the sustained-current limit.
+     - CAP_MAX
+     - Domain budget cap from the sustained-current limit. It reads as the
+       domain's CAP_MAX until the first cap of the domain is computed.
    * - 0x30
      - CURRENT
      - [15:0] CURRENT

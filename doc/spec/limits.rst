@@ -1,0 +1,341 @@
+Current limits
+==============
+
+``kpc_cur_lim`` keeps every rail and the socket inside their current limits.
+It runs two checks on the estimate stream of ``kpc_pwr_est``. The rail check
+recomputes a domain's power whenever an estimate record of one of its cores
+arrives and compares it with the domain's peak current limit at the domain
+voltage, without a divider. The socket check converts each domain's power to
+a current once per window through one shared restoring divider and compares
+the sum of the eight rail currents with the platform current limit. Either
+check raises the domain's peak-throttle flag ``peak_thr_o[d]``, which
+``kpc_ramp_lim``, ``kpc_pi``, ``kpc_dvfs_seq`` and ``kpc_telem`` use as a
+level.
+
+The sustained limit sums each window's domain currents into 1 ms buckets,
+keeps the last 64 buckets of all eight domains in one single-port RAM, and
+once per bucket sets each domain's budget cap ``dom_cap_o[d]`` for the
+allocator from the headroom left in a moving window of 1 to 64 buckets.
+
+Every register of the unit is reset by the active-low asynchronous block
+reset, and the unit has no other reset. After reset every flag is 0, every
+latest core total, domain power, bucket sum and running sum is 0, the ring
+is empty, every ``dom_cur_o`` is 0 and both dividers are idle. A record on
+``est_i`` in the first cycle after reset is accepted normally.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Use
+   * - ``tick_i``
+     - in
+     - ``window`` starts the socket check of the window that ends in that
+       cycle. ``bucket`` closes the sustained-current bucket. ``period`` is
+       not used.
+   * - ``glob_i``
+     - in
+     - Fields read: ``peak_hyst``, ``sust_window``, ``bucket_windows``.
+   * - ``dom_i[d]``
+     - in
+     - Fields read: ``peak_limit``, ``sust_limit``, ``cap_min``,
+       ``cap_max``.
+   * - ``dom_state_i[d]``
+     - in
+     - Field read: ``vcode`` (8 bits, 5 mV per code).
+   * - ``est_i``
+     - in
+     - One-cycle estimate record (``valid``, ``core``, ``total``).
+   * - ``plat_cur_limit_i``
+     - in
+     - Platform current limit, 16 bits, 2^-6 A, synchronous to the clock.
+   * - ``peak_thr_o[d]``
+     - out
+     - Peak-throttle level of domain ``d``, the OR of the rail flag of ``d``
+       and the socket flag. Reset 0.
+   * - ``sust_active_o[d]``
+     - out
+     - Sustained limit active in domain ``d``. Reset 0.
+   * - ``dom_cap_o[d]``
+     - out
+     - Domain budget cap, 24 bits, 2^-10 W. ``cap_max`` of the domain until
+       the first cap is computed after reset.
+   * - ``dom_cur_o[d]``
+     - out
+     - Current of domain ``d`` in the last completed socket check, 16 bits,
+       2^-6 A. Reset 0.
+
+Units
+-----
+
+Power is in units of 2^-10 W, current in units of 2^-6 A, and a voltage code
+``v`` stands for ``0.005 * v`` V. A current ``I`` at code ``v`` therefore
+corresponds to the power ``I * v * 0.08`` in power units, because
+``2^-6 * 0.005 * 2^10 = 0.08 = 2/25``. The rail and socket checks never
+round this factor. Each of their compares multiplies the power side by 25
+and the current side by 2 and compares the integers exactly. Only the
+sustained cap converts a current back to power, with the rounded factor
+given there.
+
+Core ``c`` belongs to domain ``d = c / 4``. ``T[c]`` is the ``total`` field
+of the latest record of core ``c`` (0 after reset), and the domain power is
+``P[d] = T[4d] + T[4d+1] + T[4d+2] + T[4d+3]`` (18 bits, never saturates).
+
+Rail check
+----------
+
+The unit evaluates domain ``d`` for every record on ``est_i`` whose core is
+in ``d``. Cycle 0 below is the cycle in which ``est_i.valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Latest total
+     - ``T[c]`` takes ``est_i.total`` at the end of cycle 0
+   * - Domain power ``P``
+     - ``P[d]`` including the record of cycle 0 and every earlier record
+   * - Effective limit ``I``
+     - ``min(dom_i[d].peak_limit, plat_cur_limit_i)`` in cycle 0
+   * - Release limit ``M``
+     - ``I - glob_i.peak_hyst`` if ``I > peak_hyst``, otherwise 0
+       (``peak_hyst`` read in cycle 0)
+   * - Voltage code ``v``
+     - ``dom_state_i[d].vcode`` in cycle 0
+   * - Set
+     - ``25 * P > 2 * I * v``
+   * - Clear
+     - ``25 * P <= 2 * M * v``
+   * - Flag, in cycle 4
+     - 1 if set, 0 if clear, otherwise unchanged
+
+The flag is therefore raised exactly when the domain power exceeds the
+effective limit times the domain voltage, and it is released by an
+evaluation at or below the release limit times the voltage. Between the two
+it holds. The rail flag of ``d`` changes only at evaluations of ``d``. A
+change of a limit, of ``peak_hyst`` or of the voltage code takes effect at
+the next record of the domain.
+
+A domain whose voltage code is 0 has no known voltage. Its evaluations
+neither set nor clear the flag, so after reset the flag stays 0 until the
+sequencer reports a voltage. If the release limit is 0, only an evaluation
+with ``P = 0`` clears the flag.
+
+The result of the evaluation started in cycle 0 is visible on
+``peak_thr_o[d]`` from cycle 4 on (4 register stages). Records can arrive
+in every cycle. Each record gets its own evaluation in order, and an
+evaluation includes every record that arrived in an earlier cycle, so two
+records of one domain in consecutive cycles give two evaluations and the
+second sees both totals.
+
+Because the cores estimate once per 1 µs window, a rail that exceeds its
+limit in a window is throttled within 4 cycles of the record that pushed it
+over, which is inside one window plus 4 cycles of the end of that window.
+
+Socket check
+------------
+
+The platform current limit also bounds the socket, the sum of the eight
+rail currents. Let cycle ``s`` be a cycle in which ``tick_i.window`` is
+high. The check of the window that ends at ``s`` works on one snapshot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Snapshot power ``P[d]``
+     - Domain power including every record on ``est_i`` in cycles up to and
+       including ``s``, and no later record
+   * - Snapshot code ``v[d]``
+     - ``dom_state_i[d].vcode`` in cycle ``s``
+   * - Domain current ``C[d]``
+     - ``min(floor(25 * P[d] / (2 * v[d])), 65535)``, and 0 when
+       ``v[d] = 0``
+   * - Socket current ``S``
+     - ``C[0] + ... + C[7]`` (19 bits)
+   * - Limit ``L``
+     - ``plat_cur_limit_i`` in cycle ``s+197``
+   * - Release limit ``M``
+     - ``L - peak_hyst`` if ``L > peak_hyst``, otherwise 0
+   * - Set
+     - ``S > L``
+   * - Clear
+     - ``S <= M``
+   * - Socket flag, in cycle ``s+198``
+     - 1 if set, 0 if clear, otherwise unchanged
+
+The socket flag drives ``peak_thr_o`` of every domain. It changes only at
+cycle ``s+198`` of some window, so a socket violation throttles every domain
+198 cycles after the end of the violating window, inside the one window plus
+4 cycles that the specification allows (the window is at least 200 cycles).
+
+The currents are floored by the divider, so ``C[d]`` is the domain current
+rounded down. ``C[d]`` is the exact quotient, not an estimate, and the
+socket compare uses no other rounding.
+
+The domains share one restoring divider with a 23-bit dividend
+(``25 * P[d]``) and the 8-bit code as divisor. Each division takes 24
+cycles, and the domains are divided in index order, back to back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step
+     - Cycle
+   * - Snapshot power and code captured
+     - ``s`` (power is read from the rail pipeline in ``s+3``)
+   * - Division of domain ``d`` starts
+     - ``s + 4 + 24 * d``
+   * - ``dom_cur_o[d]`` shows ``C[d]``
+     - ``s + 29 + 24 * d`` (``s+197`` for domain 7)
+   * - Socket compare
+     - ``s + 197``
+   * - Socket flag visible
+     - ``s + 198``
+
+``dom_cur_o`` keeps each domain's last current until its next division
+ends. The sequence is finished 198 cycles after the strobe, before the next
+window strobe. If a window strobe arrived while a check was still running
+(a window shorter than 198 cycles, which the register file refuses), the new
+strobe would be ignored, and an assertion reports it.
+
+Sustained limit
+---------------
+
+Each bucket holds, per domain, the sum of the currents ``C[d]`` of the
+socket checks of its windows (32 bits, saturating at ``2^32 - 1``). A bucket
+contains the windows whose strobes come after the previous bucket strobe, up
+to and including its own bucket strobe. The first bucket after reset starts
+at reset.
+
+Let ``s`` be the window strobe that carries ``tick_i.bucket``. The bucket is
+closed in cycle ``c = s + 197``, when the socket check of that window has
+added its last current. The close writes the bucket into the ring and
+updates a running sum per domain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Window ``W``
+     - ``glob_i.sust_window`` in cycle ``c``, read as 1 when 0 and as 64
+       when above 64
+   * - Restart
+     - If ``W`` differs from the window of the previous close, the ring is
+       emptied before the new bucket is added. The first close after reset
+       is a restart
+   * - Buckets present ``n``
+     - Buckets added since the last restart, including the new one, at most
+       64
+   * - Running sum ``R[d]``
+     - Sum of the newest ``min(n, W-1)`` buckets of domain ``d``, the new
+       one included (0 when ``W`` is 1)
+   * - Averaging length ``w``
+     - ``min(W, n+1)`` buckets, the present ones plus the next
+
+The unit then computes the caps of the domains in index order. The
+computation of domain ``d`` starts in cycle ``a = c + 12 + 39*d`` and reads
+``L = dom_i[d].sust_limit``, ``N = glob_i.bucket_windows`` and
+``v = dom_state_i[d].vcode`` in cycle ``a``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Value
+   * - Headroom ``H``
+     - ``w * L * N - R[d]``, 0 if negative, then at most ``2^32 - 1``
+   * - Allowed current ``Q``
+     - ``min(floor(H / N), 65535)``, and 65535 when ``N`` is 0
+   * - Power at the voltage
+     - ``floor(Q * v * 5242 / 65536)``
+   * - Cap
+     - the power raised to ``cap_min`` and then lowered to ``cap_max``,
+       both read in cycle ``a + 38``, so ``cap_max`` wins when
+       ``cap_min > cap_max``
+   * - ``sust_active_o[d]``
+     - ``Q < L``
+   * - Visible on ``dom_cap_o[d]`` and ``sust_active_o[d]``
+     - from cycle ``a + 39 = s + 248 + 39*d``, held until the next bucket
+
+``Q`` is the average current per window that the domain may draw in the
+next bucket so that the average over that bucket and the newest ``w - 1``
+buckets equals the sustained limit. Until ``W`` buckets exist the average is
+taken over the buckets present. The factor ``5242 / 65536`` is 0.08 rounded
+down, so the cap is at most 0.017 % plus one unit below the exact power.
+The cap is computed from the ring's headroom and is never stepped, so it
+cannot wind up or run past its clamps. ``sust_active_o`` is high when the
+newest ``w - 1`` buckets averaged more than the limit, so that the next
+bucket is held below it.
+
+One restoring divider with a 32-bit dividend serves the caps (33 cycles per
+domain), so the last cap changes 324 cycles after the close. This schedule
+holds when buckets are at least 312 cycles apart. With shorter buckets every
+bucket still enters the ring, and a close that arrives while the caps are
+being computed starts another pass from domain 0 when the current pass ends,
+so caps may skip buckets.
+
+After reset, and until its first cap is computed, ``dom_cap_o[d]`` follows
+``dom_i[d].cap_max`` combinationally and ``sust_active_o[d]`` is 0.
+
+The ring is a 64-word by 256-bit single-port RAM, one 32-bit bucket per
+domain in each word. The close writes the new word in cycle ``c`` and reads
+the word that leaves the running sum in cycle ``c + 1``. These are the only
+RAM accesses, and no word is read that was not written since the last
+restart.
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Record on ``est_i`` in the window-strobe cycle ``s``
+     - Counted in the window that ends at ``s``, both in the snapshot and in
+       its own rail evaluation
+   * - Record in cycle ``s+1`` or later
+     - Counted in the next window only
+   * - Domains ready for the divider together
+     - Never happens. All eight domains are captured at the strobe and are
+       divided one after another in index order
+   * - Rail flag and socket flag of one domain
+     - Independent. ``peak_thr_o[d]`` is high while either is 1, and each
+       clears by its own rule
+   * - Rail evaluation while the socket check runs
+     - Independent. The rail pipeline and the divider share no state
+       beyond the domain power, which the snapshot has copied
+   * - Voltage code change while a check runs
+     - The socket check keeps the code of cycle ``s``. A rail evaluation
+       uses the code of its record's cycle
+   * - Bucket close and the next window's currents
+     - Never overlap. The close ends 11 cycles after the close cycle ``c``,
+       and the first current of the next window arrives 28 cycles after the
+       next strobe
+   * - ``sust_window`` written between closes
+     - Takes effect at the next close, which restarts the ring
+
+Assertions
+----------
+
+The unit asserts that neither divider is started while busy, that a
+window strobe never arrives while a socket check runs, that no window
+current arrives while a bucket is being closed, that the bucket leaving the
+running sum is never larger than the sum, that every cap lies between
+``cap_min`` and ``cap_max``, and that ``peak_thr_o`` is the OR of the rail
+and socket flags.

@@ -1,0 +1,340 @@
+// Current-limit unit reference model
+
+package cur_lim_tb_pkg;
+  import kpc_pkg::*;
+
+  localparam int NC = KpcDefaultCfg.NumCores;
+  localparam int ND = KpcDefaultCfg.NumDomains;
+  localparam int CPD = KpcDefaultCfg.CoresPerDomain;
+  localparam int RingDepth = KpcDefaultCfg.RingDepth;
+
+  // Fixed latencies of the specification, counted from the triggering cycle
+  localparam int RailLatency = 4;
+  localparam int CurLatency0 = 29;
+  localparam int CurStep = 24;
+  localparam int CompareCycle = 197;
+  localparam int CapStartDelay = 12;
+  localparam int CapStep = 39;
+  localparam int CapWriteDelay = 38;
+  localparam longint unsigned PwrPerCurCode = 5242;
+
+  // Inputs of one cycle
+  class cur_inputs;
+    bit est_valid;
+    int est_core;
+    int est_total;
+    int est_dyn;
+    bit window;
+    bit bucket;
+    int vcode[ND];
+    int peak_limit[ND];
+    int sust_limit[ND];
+    int cap_min[ND];
+    int cap_max[ND];
+    int plat;
+    int hyst;
+    int sust_window;
+    int bucket_windows;
+  endclass
+
+  typedef enum int {
+    EvRail,
+    EvCur,
+    EvSock,
+    EvCompare,
+    EvCapStart,
+    EvCapWrite,
+    EvCapShow
+  } ev_kind_e;
+
+  typedef struct {
+    ev_kind_e kind;
+    int dom;
+    int value;
+    bit set;
+    bit clr;
+    longint unsigned cap;
+  } ev_t;
+
+  // Model written from the current-limit specification
+  class cur_model;
+    // Visible outputs
+    bit rail[ND];
+    bit sock;
+    int dom_cur[ND];
+    longint unsigned cap[ND];
+    bit cap_valid[ND];
+    bit sust[ND];
+
+    // Internal state
+    int total[NC];
+    longint unsigned cycle;
+    longint unsigned busy_until;
+    bit busy;
+    longint unsigned snap_cur[ND];
+    longint unsigned acc[ND];
+    bit bucket_pend;
+    int window_used;
+    ev_t events[longint unsigned][$];
+
+    // Coverage
+    int n_rail_set;
+    int n_rail_clr;
+    int n_rail_hold;
+    int n_rail_vzero;
+    int n_sock_set;
+    int n_sock_clr;
+    int n_cur_sat;
+    int n_closes;
+    int n_restart;
+    int n_active;
+    int n_cap_min;
+    int n_cap_max;
+    int n_full_ring;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (rail[d]) begin
+        rail[d] = 0;
+        dom_cur[d] = 0;
+        cap[d] = 0;
+        cap_valid[d] = 0;
+        sust[d] = 0;
+        acc[d] = 0;
+        snap_cur[d] = 0;
+      end
+      foreach (total[c]) total[c] = 0;
+      sock = 0;
+      cycle = 0;
+      busy = 0;
+      bucket_pend = 0;
+      bucket_val.delete();
+      window_used = 0;
+      events.delete();
+    endfunction
+
+    function void schedule(longint unsigned at, ev_t ev);
+      events[at].push_back(ev);
+    endfunction
+
+    function longint unsigned dom_power(int d);
+      longint unsigned p = 0;
+      for (int j = 0; j < CPD; j++) p += total[d*CPD+j];
+      return p;
+    endfunction
+
+    function longint unsigned cap_out(int d, int cap_max);
+      return cap_valid[d] ? cap[d] : longint'(cap_max);
+    endfunction
+
+    // Apply results that become visible in this cycle
+    function void show(cur_inputs in);
+      if (!events.exists(cycle)) return;
+      foreach (events[cycle][k]) begin
+        ev_t ev = events[cycle][k];
+        case (ev.kind)
+          EvRail: begin
+            if (ev.set) rail[ev.dom] = 1;
+            else if (ev.clr) rail[ev.dom] = 0;
+          end
+          EvCur: dom_cur[ev.dom] = ev.value;
+          EvSock: begin
+            if (ev.set) sock = 1;
+            else if (ev.clr) sock = 0;
+          end
+          EvCapShow: begin
+            cap[ev.dom] = ev.cap;
+            cap_valid[ev.dom] = 1;
+            sust[ev.dom] = ev.set;
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // Sum of the newest count buckets of domain d
+    longint unsigned bucket_val[$][ND];
+
+    function longint unsigned newest_sum(int d, int count);
+      longint unsigned s = 0;
+      for (int k = 0; k < count && k < bucket_val.size(); k++) s += bucket_val[k][d];
+      return s;
+    endfunction
+
+    // Process the inputs of this cycle, ahead of the clock edge
+    function void edge_step(cur_inputs in);
+      // Rail evaluation of a record
+      if (in.est_valid) begin
+        int d;
+        longint unsigned p;
+        longint unsigned lim;
+        longint unsigned rel;
+        ev_t ev;
+        d = in.est_core / CPD;
+        total[in.est_core] = in.est_total;
+        p = dom_power(d);
+        lim = (in.peak_limit[d] < in.plat) ? in.peak_limit[d] : in.plat;
+        rel = (lim > in.hyst) ? lim - in.hyst : 0;
+        ev.kind = EvRail;
+        ev.dom = d;
+        if (in.vcode[d] == 0) begin
+          ev.set = 0;
+          ev.clr = 0;
+          n_rail_vzero++;
+        end else begin
+          ev.set = (25 * p > 2 * lim * in.vcode[d]);
+          ev.clr = !ev.set && (25 * p <= 2 * rel * in.vcode[d]);
+          if (ev.set) n_rail_set++;
+          else if (ev.clr) n_rail_clr++;
+          else n_rail_hold++;
+        end
+        schedule(cycle + RailLatency, ev);
+      end
+
+      // Socket check snapshot
+      if (in.window && !busy) begin
+        busy = 1;
+        busy_until = cycle + CompareCycle;
+        for (int d = 0; d < ND; d++) begin
+          longint unsigned p;
+          longint unsigned c;
+          ev_t ev;
+          p = dom_power(d);
+          if (in.vcode[d] == 0) begin
+            c = 0;
+          end else begin
+            c = (25 * p) / (2 * in.vcode[d]);
+            if (c > 65535) begin
+              c = 65535;
+              n_cur_sat++;
+            end
+          end
+          snap_cur[d] = c;
+          ev.kind = EvCur;
+          ev.dom = d;
+          ev.value = int'(c);
+          schedule(cycle + CurLatency0 + CurStep * d, ev);
+        end
+        begin
+          ev_t ev;
+          ev.kind = EvCompare;
+          schedule(cycle + CompareCycle, ev);
+        end
+      end
+      if (in.bucket) bucket_pend = 1;
+
+      // Work due in this cycle
+      if (events.exists(cycle)) begin
+        foreach (events[cycle][k]) begin
+          ev_t ev = events[cycle][k];
+          case (ev.kind)
+            EvCompare: begin
+              longint unsigned s = 0;
+              longint unsigned rel;
+              ev_t res;
+              for (int d = 0; d < ND; d++) begin
+                s += snap_cur[d];
+                acc[d] += snap_cur[d];
+                if (acc[d] > 64'hFFFF_FFFF) acc[d] = 64'hFFFF_FFFF;
+              end
+              rel = (in.plat > in.hyst) ? in.plat - in.hyst : 0;
+              res.kind = EvSock;
+              res.set = (s > in.plat);
+              res.clr = !res.set && (s <= rel);
+              if (res.set) n_sock_set++;
+              else if (res.clr) n_sock_clr++;
+              schedule(cycle + 1, res);
+              busy = 0;
+              if (bucket_pend) begin
+                bucket_pend = 0;
+                close_bucket(in);
+              end
+            end
+            EvCapStart: begin
+              longint unsigned l;
+              longint unsigned nw;
+              longint unsigned r;
+              longint unsigned wln;
+              longint unsigned h;
+              longint unsigned q;
+              longint unsigned raw;
+              ev_t wr;
+              l = in.sust_limit[ev.dom];
+              nw = in.bucket_windows;
+              r = newest_sum(ev.dom, ev.value - 1);
+              wln = longint'(ev.value) * l * nw;
+              h = (wln > r) ? wln - r : 0;
+              if (h > 64'hFFFF_FFFF) h = 64'hFFFF_FFFF;
+              q = (nw == 0) ? 65535 : h / nw;
+              if (q > 65535) q = 65535;
+              raw = (q * in.vcode[ev.dom] * PwrPerCurCode) >> 16;
+              wr.kind = EvCapWrite;
+              wr.dom = ev.dom;
+              wr.cap = raw;
+              wr.set = (q < l);
+              schedule(cycle + CapWriteDelay, wr);
+            end
+            EvCapWrite: begin
+              longint unsigned c = ev.cap;
+              ev_t sh;
+              if (c < in.cap_min[ev.dom]) begin
+                c = in.cap_min[ev.dom];
+                n_cap_min++;
+              end
+              if (c > in.cap_max[ev.dom]) begin
+                c = in.cap_max[ev.dom];
+                n_cap_max++;
+              end
+              if (ev.set) n_active++;
+              sh.kind = EvCapShow;
+              sh.dom = ev.dom;
+              sh.cap = c;
+              sh.set = ev.set;
+              schedule(cycle + 1, sh);
+            end
+            default: ;
+          endcase
+        end
+        events.delete(cycle);
+      end
+      cycle++;
+    endfunction
+
+    // Close the bucket: newest entry first, at most the ring depth kept
+    function void close_bucket(cur_inputs in);
+      int w;
+      int n;
+      int we;
+      longint unsigned entry[ND];
+      w = in.sust_window;
+      if (w < 1) w = 1;
+      if (w > RingDepth) w = RingDepth;
+      if (w != window_used) begin
+        bucket_val.delete();
+        window_used = w;
+        n_restart++;
+      end
+      foreach (entry[d]) begin
+        entry[d] = acc[d];
+        acc[d] = 0;
+      end
+      bucket_val.push_front(entry);
+      if (bucket_val.size() > RingDepth) void'(bucket_val.pop_back());
+      if (bucket_val.size() == RingDepth) n_full_ring++;
+      n_closes++;
+      n = bucket_val.size();
+      we = (n < w) ? n + 1 : w;
+      for (int d = 0; d < ND; d++) begin
+        ev_t ev;
+        ev.kind = EvCapStart;
+        ev.dom = d;
+        ev.value = we;
+        schedule(cycle + CapStartDelay + CapStep * d, ev);
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,432 @@
+// Current-limit unit testbench
+
+module tb_cur_lim;
+  import kpc_pkg::*;
+  import cur_lim_tb_pkg::*;
+
+  localparam kpc_cfg_t Cfg = KpcDefaultCfg;
+
+  logic                  clk;
+  logic                  rst_n;
+  tick_t                 tick;
+  glob_regs_t            glob;
+  dom_regs_t  [ND-1:0]   dom_regs;
+  dom_state_t [ND-1:0]   dom_state;
+  est_rec_t              est;
+  cur_t                  plat;
+  logic       [ND-1:0]   peak_thr;
+  logic       [ND-1:0]   sust_active;
+  pwr_t       [ND-1:0]   dom_cap;
+  cur_t       [ND-1:0]   dom_cur;
+
+  kpc_cur_lim #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .tick_i          (tick),
+      .glob_i          (glob),
+      .dom_i           (dom_regs),
+      .dom_state_i     (dom_state),
+      .est_i           (est),
+      .plat_cur_limit_i(plat),
+      .peak_thr_o      (peak_thr),
+      .sust_active_o   (sust_active),
+      .dom_cap_o       (dom_cap),
+      .dom_cur_o       (dom_cur)
+  );
+
+  initial clk = 1'b0;
+  always #1.25ns clk = ~clk;
+
+  cur_model  model;
+  cur_inputs in;
+  int        errors;
+  longint    checks;
+  int        window_cycles;
+  int        bucket_every;
+  int        window_count;
+  int        win_left;
+  int        est_rate;
+  int        dom_level[ND];
+  int        driven_cap_max[ND];
+  bit        window_changes;
+  bit        check_caps;
+  int        since_bucket;
+  int        min_bucket;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", model.cycle, what);
+  endtask
+
+  // Compare every output with the model
+  task automatic check_outputs();
+    for (int d = 0; d < ND; d++) begin
+      if (peak_thr[d] !== (model.rail[d] | model.sock))
+        fail($sformatf("peak_thr[%0d] %b expected rail %b socket %b", d, peak_thr[d],
+                       model.rail[d], model.sock));
+      if (dom_cur[d] !== cur_t'(model.dom_cur[d]))
+        fail($sformatf("dom_cur[%0d] %0d expected %0d", d, dom_cur[d], model.dom_cur[d]));
+      if (check_caps && dom_cap[d] !== pwr_t'(model.cap_out(d, driven_cap_max[d])))
+        fail($sformatf("dom_cap[%0d] %0d expected %0d", d, dom_cap[d],
+                       model.cap_out(d, driven_cap_max[d])));
+      if (check_caps && sust_active[d] !== model.sust[d])
+        fail($sformatf("sust_active[%0d] %b expected %b", d, sust_active[d], model.sust[d]));
+    end
+    checks++;
+  endtask
+
+  task automatic drive();
+    glob = '0;
+    glob.peak_hyst = cur_t'(in.hyst);
+    glob.sust_window = 7'(in.sust_window);
+    glob.bucket_windows = 16'(in.bucket_windows);
+    tick = '{window: in.window, period: 1'b0, bucket: in.bucket};
+    est.valid = in.est_valid;
+    est.core = core_idx_t'(in.est_core);
+    est.total = pwr_core_t'(in.est_total);
+    est.dyn = pwr_core_t'(in.est_dyn);
+    plat = cur_t'(in.plat);
+    for (int d = 0; d < ND; d++) begin
+      dom_regs[d] = '0;
+      dom_regs[d].peak_limit = cur_t'(in.peak_limit[d]);
+      dom_regs[d].sust_limit = cur_t'(in.sust_limit[d]);
+      dom_regs[d].cap_min = pwr_t'(in.cap_min[d]);
+      dom_regs[d].cap_max = pwr_t'(in.cap_max[d]);
+      driven_cap_max[d] = in.cap_max[d];
+      dom_state[d] = '0;
+      dom_state[d].vcode = vcode_t'(in.vcode[d]);
+      dom_state[d].ratio = ratio_t'(d);
+    end
+  endtask
+
+  // Model-visible results first, then check, drive and process this cycle
+  task automatic cycle_body();
+    if (rst_n) begin
+      model.show(in);
+      check_outputs();
+    end
+    drive();
+    if (rst_n) model.edge_step(in);
+  endtask
+
+  // Timebase: window every window_cycles, bucket every bucket_every windows
+  // Buckets closer than min_bucket cycles are postponed to a later window
+  task automatic next_inputs();
+    in.window = 0;
+    in.bucket = 0;
+    since_bucket++;
+    if (win_left == 0) begin
+      in.window = 1;
+      window_count++;
+      if (window_count % bucket_every == 0 && since_bucket >= min_bucket) begin
+        in.bucket = 1;
+        since_bucket = 0;
+      end
+      win_left = window_cycles - 1;
+    end else begin
+      win_left--;
+    end
+  endtask
+
+  task automatic cycle_step();
+    @(negedge clk);
+    cycle_body();
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    model.reset();
+    repeat (cycles) @(negedge clk);
+    #0.1ns;
+    rst_n = 1'b1;
+    cycle_body();
+  endtask
+
+  // Random estimate records around each domain's level
+  task automatic random_record();
+    in.est_valid = ($urandom_range(0, 99) < est_rate);
+    in.est_core = $urandom_range(0, NC - 1);
+    in.est_total = dom_level[in.est_core/CPD] + int'($urandom_range(0, 2000)) - 1000;
+    if ($urandom_range(0, 49) == 0) in.est_total = $urandom_range(0, 65535);
+    if (in.est_total < 0) in.est_total = 0;
+    if (in.est_total > 65535) in.est_total = 65535;
+    in.est_dyn = $urandom_range(0, 65535);
+  endtask
+
+  task automatic random_registers();
+    in.hyst = $urandom_range(0, 300);
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = $urandom_range(120, 255);
+      if ($urandom_range(0, 15) == 0) in.vcode[d] = 0;
+      dom_level[d] = $urandom_range(2000, 30000);
+      // Peak limit near the domain's current so that both rules fire
+      in.peak_limit[d] = (25 * 4 * dom_level[d]) / (2 * (in.vcode[d] == 0 ? 200 : in.vcode[d]));
+      in.peak_limit[d] += int'($urandom_range(0, 400)) - 200;
+      if (in.peak_limit[d] < 0) in.peak_limit[d] = 0;
+      if (in.peak_limit[d] > 65535) in.peak_limit[d] = 65535;
+      in.sust_limit[d] = in.peak_limit[d] + int'($urandom_range(0, 600)) - 300;
+      if (in.sust_limit[d] < 0) in.sust_limit[d] = 0;
+      if (in.sust_limit[d] > 65535) in.sust_limit[d] = 65535;
+      in.cap_min[d] = $urandom_range(0, 20000);
+      in.cap_max[d] = in.cap_min[d] + int'($urandom_range(0, 400000)) - 1000;
+      if (in.cap_max[d] < 0) in.cap_max[d] = 0;
+    end
+    in.plat = 0;
+    for (int d = 0; d < ND; d++) in.plat += in.peak_limit[d];
+    in.plat = in.plat * int'($urandom_range(85, 115)) / 100;
+    if (in.plat > 65535) in.plat = 65535;
+    in.sust_window = $urandom_range(1, 8);
+    in.bucket_windows = bucket_every;
+  endtask
+
+  // Hand-checked sustained caps, window of 2 buckets, one window per bucket
+  task automatic directed_sustained();
+    $display("phase: directed sustained caps");
+    win_left = 1000000;
+    in.est_valid = 0;
+    in.plat = 65535;
+    in.sust_window = 2;
+    in.bucket_windows = 1;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 200;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 1000;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+    end
+    do_reset(3);
+    // 19.2 W per domain at 1.0 V is 1200 current units
+    for (int d = 0; d < ND; d++) set_domain_power(d, 4800);
+    window_cycles = 400;
+    bucket_every = 1;
+    window_count = 0;
+    win_left = 0;
+    idle(1);
+    if (dom_cap[0] != pwr_t'(24'hFFFFFF)) fail("directed: cap before the first bucket");
+    idle(100);
+    for (int d = 0; d < ND; d++) set_domain_power(d, 3600);
+    idle(529 - 132);
+    // Headroom 2 * 1000 - 1200 = 800 units, 800 * 200 * 5242 >> 16 = 12797
+    for (int d = 0; d < ND; d++) begin
+      if (dom_cap[d] != pwr_t'(12797) || !sust_active[d])
+        fail($sformatf("directed: first cap of domain %0d is %0d", d, dom_cap[d]));
+    end
+    idle(400);
+    // Headroom 2 * 1000 - 900 = 1100 units, 1100 * 200 * 5242 >> 16 = 17597
+    for (int d = 0; d < ND; d++) begin
+      if (dom_cap[d] != pwr_t'(17597) || sust_active[d])
+        fail($sformatf("directed: second cap of domain %0d is %0d", d, dom_cap[d]));
+    end
+  endtask
+
+  task automatic random_phase(int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      next_inputs();
+      random_record();
+      if ($urandom_range(0, 1999) == 0) begin
+        int d = $urandom_range(0, ND - 1);
+        in.vcode[d] = $urandom_range(0, 255);
+      end
+      if ($urandom_range(0, 999) == 0) in.plat += int'($urandom_range(0, 2000)) - 1000;
+      if (in.plat < 0) in.plat = 0;
+      if (in.plat > 65535) in.plat = 65535;
+      if ($urandom_range(0, 2999) == 0) in.hyst = $urandom_range(0, 300);
+      if (window_changes && $urandom_range(0, 19999) == 0) in.sust_window = $urandom_range(1, 64);
+      if ($urandom_range(0, 4999) == 0) begin
+        int d = $urandom_range(0, ND - 1);
+        in.cap_max[d] = $urandom_range(0, 1 << 24);
+        if (in.cap_max[d] > 24'hFFFFFF) in.cap_max[d] = 24'hFFFFFF;
+      end
+      cycle_step();
+    end
+  endtask
+
+  task automatic set_domain_power(int d, int each);
+    for (int j = 0; j < CPD; j++) begin
+      next_inputs();
+      in.est_valid = 1;
+      in.est_core = d * CPD + j;
+      in.est_total = each;
+      cycle_step();
+    end
+    in.est_valid = 0;
+  endtask
+
+  task automatic idle(int cycles);
+    in.est_valid = 0;
+    repeat (cycles) begin
+      next_inputs();
+      cycle_step();
+    end
+  endtask
+
+  // Hand-checked cases written from the specification
+  task automatic directed();
+    $display("phase: directed rail and socket compares");
+    window_cycles = 400;
+    win_left = 1000000;
+    bucket_every = 1000;
+    in.hyst = 64;
+    in.plat = 65535;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 160;
+      in.peak_limit[d] = 6400;
+      in.sust_limit[d] = 65535;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+    end
+
+    // 100 A at 0.8 V is 80 W, 81920 power units
+    set_domain_power(2, 20480);
+    repeat (6) cycle_step();
+    if (peak_thr[2]) fail("directed: rail set at exactly the limit");
+    in.est_valid = 1;
+    in.est_core = 8;
+    in.est_total = 20481;
+    cycle_step();
+    in.est_valid = 0;
+    repeat (3) cycle_step();
+    if (peak_thr[2]) fail("directed: rail set before 4 cycles");
+    cycle_step();
+    if (!peak_thr[2] || peak_thr[1] || peak_thr[3]) fail("directed: rail not set 4 cycles after 81921");
+
+    // Release limit 6336 A-units at code 160 is 81100.8 power units
+    in.est_valid = 1;
+    in.est_total = 19661;
+    cycle_step();
+    in.est_valid = 0;
+    repeat (5) cycle_step();
+    if (!peak_thr[2]) fail("directed: rail cleared at 81101");
+    in.est_valid = 1;
+    in.est_total = 19660;
+    cycle_step();
+    in.est_valid = 0;
+    repeat (5) cycle_step();
+    if (peak_thr[2]) fail("directed: rail kept at 81100");
+
+    // Socket: eight domains of 32 W at 1.0 V draw 32 A each, 16384 units in all
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 200;
+      set_domain_power(d, 8192);
+    end
+    in.plat = 16384;
+    win_left = 0;
+    window_cycles = 400;
+    idle(1);
+    idle(196);
+    if (dom_cur[7] != 0) fail("directed: domain 7 current early");
+    idle(1);
+    if (dom_cur[0] != 16'd2048 || dom_cur[7] != 16'd2048) fail("directed: 32 A not reported");
+    idle(10);
+    if (peak_thr != '0) fail("directed: socket set at exactly the limit");
+    in.plat = 16383;
+    idle(400 - 208);
+    idle(198);
+    if (peak_thr != '0) fail("directed: socket set early");
+    idle(1);
+    if (peak_thr != '1) fail("directed: socket not set 198 cycles after the strobe");
+    in.plat = 16384 + 64;
+    idle(401);
+    if (peak_thr != '0) fail("directed: socket not cleared at the release limit");
+  endtask
+
+  initial begin
+    model = new();
+    in = new();
+    errors = 0;
+    checks = 0;
+    window_count = 0;
+    win_left = 1000000;
+    window_cycles = 400;
+    check_caps = 1;
+    since_bucket = 0;
+    min_bucket = 312;
+    bucket_every = 2;
+    est_rate = 20;
+    rst_n = 1'b0;
+    in.est_valid = 0;
+    in.est_core = 0;
+    in.est_total = 0;
+    in.est_dyn = 0;
+    in.window = 0;
+    in.bucket = 0;
+    in.plat = 0;
+    in.hyst = 0;
+    in.sust_window = 1;
+    in.bucket_windows = 1;
+    foreach (in.vcode[d]) begin
+      in.vcode[d] = 200;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 65535;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+      dom_level[d] = 0;
+    end
+    drive();
+    do_reset(5);
+
+    directed();
+    directed_sustained();
+    $display("progress: directed done, %0d errors", errors);
+
+    for (int phase = 0; phase < 9; phase++) begin
+      int windows[3] = '{200, 263, 400};
+      window_cycles = windows[phase % 3];
+      bucket_every = (window_cycles < 320) ? 2 : 1 + (phase % 2);
+      // Phase 8 closes a bucket every window of 200 cycles, caps then lag
+      if (phase == 8) begin
+        bucket_every = 1;
+        min_bucket = 0;
+        check_caps = 0;
+      end
+      random_registers();
+      if (phase % 2 == 1) in.vcode[phase % ND] = 0;
+      window_changes = (phase != 5);
+      if (phase == 5) in.sust_window = 64;
+      random_phase((phase == 5) ? 90000 : 30000);
+      $display("progress: phase %0d (window %0d, bucket %0d windows) done, %0d checks, %0d errors",
+               phase, window_cycles, bucket_every, checks, errors);
+      if (phase == 3) begin
+        // Reset in mid-traffic, with a record in the first cycle after it
+        in.est_valid = 1;
+        do_reset(3);
+        $display("progress: reset in mid-traffic");
+      end
+    end
+
+    // Back to long buckets, caps must agree again once two buckets have closed
+    window_cycles = 400;
+    bucket_every = 2;
+    min_bucket = 312;
+    random_phase(2000);
+    check_caps = 1;
+    random_phase(10000);
+    $display("progress: recovery from short buckets done, %0d checks, %0d errors", checks, errors);
+
+    $display("coverage: rail set %0d clear %0d hold %0d no-voltage %0d", model.n_rail_set,
+             model.n_rail_clr, model.n_rail_hold, model.n_rail_vzero);
+    $display("coverage: socket set %0d clear %0d, current saturated %0d", model.n_sock_set,
+             model.n_sock_clr, model.n_cur_sat);
+    $display("coverage: closes %0d restarts %0d full ring %0d active %0d cap_min %0d cap_max %0d",
+             model.n_closes, model.n_restart, model.n_full_ring, model.n_active,
+             model.n_cap_min, model.n_cap_max);
+    if (model.n_rail_set == 0 || model.n_rail_clr == 0 || model.n_rail_hold == 0 ||
+        model.n_rail_vzero == 0 || model.n_sock_set == 0 || model.n_sock_clr == 0 ||
+        model.n_closes < 50 || model.n_restart < 2 || model.n_full_ring == 0 ||
+        model.n_active == 0 || model.n_cap_min == 0 || model.n_cap_max == 0)
+      fail("a rule was never exercised");
+
+    if (errors == 0) begin
+      $display("checks: %0d cycles compared", checks);
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

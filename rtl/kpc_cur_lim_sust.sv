@@ -1,0 +1,384 @@
+// Sustained rail-current limit and domain budget caps
+
+module kpc_cur_lim_sust
+  import kpc_pkg::*;
+#(
+    parameter kpc_cfg_t Cfg = KpcDefaultCfg
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          bucket_i,
+    input  logic                          cur_valid_i,
+    input  dom_idx_t                      cur_dom_i,
+    input  cur_t                          cur_i,
+    input  logic                          win_done_i,
+    input  logic     [               6:0] sust_window_i,
+    input  logic     [              15:0] bucket_windows_i,
+    input  cur_t     [Cfg.NumDomains-1:0] sust_limit_i,
+    input  pwr_t     [Cfg.NumDomains-1:0] cap_min_i,
+    input  pwr_t     [Cfg.NumDomains-1:0] cap_max_i,
+    input  vcode_t   [Cfg.NumDomains-1:0] vcode_i,
+    output pwr_t     [Cfg.NumDomains-1:0] dom_cap_o,
+    output logic     [Cfg.NumDomains-1:0] sust_active_o
+);
+
+  localparam int unsigned ND = Cfg.NumDomains;
+  localparam int unsigned Depth = Cfg.RingDepth;
+  localparam int unsigned AddrW = unsigned'($clog2(Depth));
+  localparam int unsigned RingCountW = AddrW + 1;
+  localparam int unsigned BucketW = 32;
+  localparam int unsigned RunW = BucketW + AddrW;
+  localparam int unsigned LnW = 2 * CurW;
+  localparam int unsigned WlnW = LnW + RingCountW;
+  localparam int unsigned QvW = CurW + VcodeW;
+  localparam int unsigned ScaleW = 13;
+  localparam int unsigned ScaleShift = 16;
+  localparam int unsigned RawW = QvW + ScaleW;
+  // 0.08 W per A and code, scaled by 2^16 and rounded down so the cap errs low
+  localparam logic [ScaleW-1:0] PwrPerCurCode = 13'd5242;
+
+  typedef logic [BucketW-1:0] bucket_t;
+  typedef logic [RunW-1:0] run_t;
+  typedef logic [AddrW-1:0] addr_t;
+  typedef logic [RingCountW-1:0] ring_count_t;
+  typedef logic [WlnW-1:0] wln_t;
+  typedef logic [RawW-1:0] raw_t;
+
+  typedef enum logic [1:0] {
+    RingIdle,
+    RingRead,
+    RingUpdate
+  } ring_state_e;
+
+  typedef enum logic [2:0] {
+    CapIdle,
+    CapProduct,
+    CapWindow,
+    CapHeadroom,
+    CapStart,
+    CapWait,
+    CapScale,
+    CapWrite
+  } cap_state_e;
+
+  // Bucket accumulators
+  bucket_t     [        ND-1:0] acc_q;
+  logic                         bucket_pend_q;
+
+  // Ring state
+  ring_state_e                  ring_state_q;
+  addr_t                        wp_q;
+  ring_count_t                  count_q;
+  ring_count_t                  window_q;
+  run_t        [        ND-1:0] run_q;
+  logic                         need_read_q;
+  addr_t                        read_addr_q;
+  dom_idx_t                     upd_dom_q;
+  logic                         upd1_valid_q;
+  dom_idx_t                     upd1_dom_q;
+  run_t                         upd1_diff_q;
+  logic                         ring_done_q;
+
+  // Cap engine state
+  cap_state_e                   cap_state_q;
+  dom_idx_t                     cap_dom_q;
+  logic                         again_q;
+  ring_count_t                  eff_window_q;
+  logic        [       LnW-1:0] ln_q;
+  wln_t                         wln_q;
+  bucket_t                      head_q;
+  cur_t                         limit_q;
+  logic        [          15:0] divisor_q;
+  vcode_t                       vcode_q;
+  logic        [       QvW-1:0] qv_q;
+  logic                         active_q;
+  raw_t                         raw_q;
+  pwr_t        [        ND-1:0] cap_q;
+  logic        [        ND-1:0] cap_valid_q;
+  logic        [        ND-1:0] sust_q;
+
+  logic                         close;
+  logic                         restart;
+  ring_count_t                  new_window;
+  ring_count_t                  kept_count;
+  logic        [ND*BucketW-1:0] ram_wdata;
+  logic        [ND*BucketW-1:0] ram_rdata;
+  logic                         ram_req;
+  logic                         ram_we;
+  addr_t                        ram_addr;
+  bucket_t                      acc_sum;
+  logic                         acc_carry;
+  bucket_t                      old_bucket;
+  run_t                         run_next;
+  ring_count_t                  next_eff;
+  wln_t                         run_wide;
+  wln_t                         head_full;
+  logic                         div_start;
+  logic                         div_busy;
+  logic                         div_done;
+  bucket_t                      div_quot;
+  cur_t                         allowed;
+  pwr_t                         raw_pwr;
+  pwr_t                         cap_lo;
+  pwr_t                         cap_next;
+
+  // Accumulate each window current into its bucket, saturating
+  assign {acc_carry, acc_sum} = {1'b0, acc_q[cur_dom_i]} + (BucketW + 1)'(cur_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q         <= '0;
+      bucket_pend_q <= 1'b0;
+    end else begin
+      if (bucket_i) begin
+        bucket_pend_q <= 1'b1;
+      end else if (close) begin
+        bucket_pend_q <= 1'b0;
+      end
+      if (ring_done_q) begin
+        acc_q <= '0;
+      end else if (cur_valid_i) begin
+        acc_q[cur_dom_i] <= acc_carry ? '1 : acc_sum;
+      end
+    end
+  end
+
+  // Close a bucket when the check of its last window has finished
+  assign close = (ring_state_q == RingIdle) && win_done_i && bucket_pend_q;
+  always_comb begin
+    new_window = ring_count_t'(sust_window_i);
+    if (new_window == '0) begin
+      new_window = ring_count_t'(1);
+    end else if (new_window > ring_count_t'(Depth)) begin
+      new_window = ring_count_t'(Depth);
+    end
+  end
+  assign restart    = (new_window != window_q);
+  assign kept_count = restart ? '0 : count_q;
+
+  // Drop the oldest bucket of the window, add the newest
+  for (genvar d = 0; d < ND; d++) begin : g_pack
+    assign ram_wdata[d*BucketW+:BucketW] = acc_q[d];
+  end
+
+  // The RAM output holds between accesses, so the word read at the close is
+  // used over the eight update cycles without a copy
+  assign old_bucket = need_read_q ? ram_rdata[unsigned'(int'(upd_dom_q))*BucketW+:BucketW] : '0;
+  assign run_next   = (window_q > ring_count_t'(1)) ? upd1_diff_q + run_t'(acc_q[upd1_dom_q]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_state_q <= RingIdle;
+      wp_q         <= '0;
+      count_q      <= '0;
+      window_q     <= '0;
+      run_q        <= '0;
+      need_read_q  <= 1'b0;
+      read_addr_q  <= '0;
+      upd_dom_q    <= '0;
+      upd1_valid_q <= 1'b0;
+      upd1_dom_q   <= '0;
+      upd1_diff_q  <= '0;
+      ring_done_q  <= 1'b0;
+    end else begin
+      ring_done_q  <= 1'b0;
+      upd1_valid_q <= 1'b0;
+      case (ring_state_q)
+        RingIdle: begin
+          if (close) begin
+            ring_state_q <= RingRead;
+            window_q     <= new_window;
+            count_q      <= kept_count;
+            need_read_q  <= (new_window > ring_count_t'(1)) && (kept_count >= new_window - 1'b1);
+            read_addr_q  <= wp_q - addr_t'(new_window - 1'b1);
+            wp_q         <= wp_q + 1'b1;
+            if (restart) begin
+              run_q <= '0;
+            end
+          end
+        end
+        RingRead: begin
+          ring_state_q <= RingUpdate;
+          upd_dom_q    <= '0;
+        end
+        RingUpdate: begin
+          upd1_valid_q <= 1'b1;
+          upd1_dom_q   <= upd_dom_q;
+          upd1_diff_q  <= run_q[upd_dom_q] - run_t'(old_bucket);
+          if (upd_dom_q == dom_idx_t'(ND - 1)) begin
+            ring_state_q <= RingIdle;
+          end else begin
+            upd_dom_q <= upd_dom_q + 1'b1;
+          end
+        end
+        default: ring_state_q <= RingIdle;
+      endcase
+      if (upd1_valid_q) begin
+        run_q[upd1_dom_q] <= run_next;
+        if (upd1_dom_q == dom_idx_t'(ND - 1)) begin
+          ring_done_q <= 1'b1;
+          count_q     <= (count_q == ring_count_t'(Depth)) ? count_q : count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Write the new bucket, then read the one leaving the window
+  assign ram_req  = close || (ring_state_q == RingRead && need_read_q);
+  assign ram_we   = close;
+  assign ram_addr = close ? wp_q : read_addr_q;
+
+  kpc_ram_sp #(
+      .Depth(Depth),
+      .Width(ND * BucketW)
+  ) u_ring (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // Buckets in the averaging window, including the next one
+  assign next_eff  = (count_q < window_q) ? count_q + 1'b1 : window_q;
+  assign run_wide  = wln_t'(run_q[cap_dom_q]);
+  assign head_full = (wln_q > run_wide) ? wln_q - run_wide : '0;
+
+  // Cap engine, one domain at a time through the divider
+  assign div_start = (cap_state_q == CapStart);
+
+  kpc_div #(
+      .DividendW(BucketW),
+      .DivisorW (16)
+  ) u_div (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (div_start),
+      .dividend_i(head_q),
+      .divisor_i (divisor_q),
+      .busy_o    (div_busy),
+      .done_o    (div_done),
+      .quotient_o(div_quot)
+  );
+
+  assign allowed  = (div_quot > bucket_t'({CurW{1'b1}})) ? '1 : cur_t'(div_quot);
+  assign raw_pwr  = pwr_t'(raw_q >> ScaleShift);
+  assign cap_lo   = (raw_pwr < cap_min_i[cap_dom_q]) ? cap_min_i[cap_dom_q] : raw_pwr;
+  assign cap_next = (cap_lo > cap_max_i[cap_dom_q]) ? cap_max_i[cap_dom_q] : cap_lo;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_state_q  <= CapIdle;
+      cap_dom_q    <= '0;
+      again_q      <= 1'b0;
+      eff_window_q <= '0;
+      ln_q         <= '0;
+      wln_q        <= '0;
+      head_q       <= '0;
+      limit_q      <= '0;
+      divisor_q    <= '0;
+      vcode_q      <= '0;
+      qv_q         <= '0;
+      active_q     <= 1'b0;
+      raw_q        <= '0;
+      cap_q        <= '0;
+      cap_valid_q  <= '0;
+      sust_q       <= '0;
+    end else begin
+      if (ring_done_q && cap_state_q != CapIdle) begin
+        again_q <= 1'b1;
+      end
+      case (cap_state_q)
+        CapIdle: begin
+          if (ring_done_q) begin
+            cap_state_q  <= CapProduct;
+            cap_dom_q    <= '0;
+            eff_window_q <= next_eff;
+          end
+        end
+        CapProduct: begin
+          ln_q        <= LnW'(sust_limit_i[cap_dom_q]) * LnW'(bucket_windows_i);
+          limit_q     <= sust_limit_i[cap_dom_q];
+          divisor_q   <= bucket_windows_i;
+          vcode_q     <= vcode_i[cap_dom_q];
+          cap_state_q <= CapWindow;
+        end
+        CapWindow: begin
+          wln_q       <= wln_t'(ln_q) * wln_t'(eff_window_q);
+          cap_state_q <= CapHeadroom;
+        end
+        CapHeadroom: begin
+          head_q      <= (head_full > wln_t'({BucketW{1'b1}})) ? '1 : bucket_t'(head_full);
+          cap_state_q <= CapStart;
+        end
+        CapStart: begin
+          cap_state_q <= CapWait;
+        end
+        CapWait: begin
+          if (div_done) begin
+            qv_q        <= QvW'(allowed) * QvW'(vcode_q);
+            active_q    <= (allowed < limit_q);
+            cap_state_q <= CapScale;
+          end
+        end
+        CapScale: begin
+          raw_q       <= raw_t'(qv_q) * raw_t'(PwrPerCurCode);
+          cap_state_q <= CapWrite;
+        end
+        CapWrite: begin
+          cap_q[cap_dom_q]       <= cap_next;
+          cap_valid_q[cap_dom_q] <= 1'b1;
+          sust_q[cap_dom_q]      <= active_q;
+          if (cap_dom_q != dom_idx_t'(ND - 1)) begin
+            cap_dom_q   <= cap_dom_q + 1'b1;
+            cap_state_q <= CapProduct;
+          end else if (again_q || ring_done_q) begin
+            again_q      <= 1'b0;
+            cap_dom_q    <= '0;
+            eff_window_q <= next_eff;
+            cap_state_q  <= CapProduct;
+          end else begin
+            cap_state_q <= CapIdle;
+          end
+        end
+        default: cap_state_q <= CapIdle;
+      endcase
+    end
+  end
+
+  for (genvar d = 0; d < ND; d++) begin : g_out
+    assign dom_cap_o[d] = cap_valid_q[d] ? cap_q[d] : cap_max_i[d];
+  end
+  assign sust_active_o = sust_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  initial begin
+    assert (Depth == (1 << AddrW))
+    else $error("kpc_cur_lim_sust: ring depth must be a power of two");
+    assert (Depth <= 64)
+    else $error("kpc_cur_lim_sust: window register holds at most 64 buckets");
+  end
+
+  a_no_current_while_closing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_valid_i |-> ring_state_q == RingIdle && !ring_done_q && !upd1_valid_q);
+
+  a_oldest_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_state_q == RingUpdate |-> run_q[upd_dom_q] >= run_t'(old_bucket));
+
+  a_count_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= ring_count_t'(Depth));
+
+  a_div_idle_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy);
+
+  a_cap_within_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_state_q == CapWrite |-> cap_next <= cap_max_i[cap_dom_q]
+      && (cap_next >= cap_min_i[cap_dom_q] || cap_min_i[cap_dom_q] > cap_max_i[cap_dom_q]));
+`endif
+
+endmodule
