@@ -18,6 +18,7 @@ rtl/kpc_cur_lim_rail.sv
 rtl/kpc_cur_lim_sock.sv
 rtl/kpc_cur_lim_sust.sv
 rtl/kpc_cur_lim.sv
+rtl/kpc_therm_prochot.sv
 rtl/kpc_therm.sv
 rtl/kpc_alloc.sv
 rtl/kpc_pi.sv

@@ -1,0 +1,201 @@
+// Thermal unit reference model
+
+package therm_tb_pkg;
+  import kpc_pkg::*;
+
+  localparam int NS = KpcDefaultCfg.NumSensors;
+  localparam int ND = KpcDefaultCfg.NumDomains;
+  localparam int CPD = KpcDefaultCfg.CoresPerDomain;
+  localparam int Filter = 4;
+
+  // Inputs of one cycle
+  class therm_inputs;
+    int code[NS];
+    int warn_thr[NS];
+    int trip_thr[NS];
+    bit mask[NS];
+    int pwr[NS];
+    int hyst;
+    int smin;
+    int smax;
+    int stuck_buckets;
+    int stuck_delta;
+    bit bucket;
+    bit prochot_n;
+  endclass
+
+  // Model written from the thermal specification, stepped once per cycle
+  class therm_model;
+    // Visible state
+    bit warn[NS];
+    bit trip[NS];
+    bit fault[NS];
+    int temp[NS];
+    bit prochot;
+
+    // Stuck-sensor state
+    int last_code[NS];
+    int age[NS];
+    int ref_pwr[NS];
+    bit stuck[NS];
+    bit pend[NS];
+
+    // Screening pipeline
+    longint unsigned cycle;
+    bit s1_valid;
+    int s1_idx;
+    int s1_code;
+    int s1_warn;
+    int s1_trip;
+    bit s1_mask;
+    bit s1_pend;
+    int s1_pwr;
+
+    // PROCHOT synchronizer and filter
+    bit meta;
+    bit sync;
+    int count;
+
+    // Coverage
+    int n_warn_set;
+    int n_warn_clr;
+    int n_trip_set;
+    int n_trip_clr;
+    int n_range;
+    int n_stuck;
+    int n_masked;
+    int n_hold;
+    int n_prochot;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (warn[i]) begin
+        warn[i] = 0;
+        trip[i] = 0;
+        fault[i] = 0;
+        temp[i] = 0;
+        last_code[i] = 0;
+        age[i] = 0;
+        ref_pwr[i] = 0;
+        stuck[i] = 0;
+        pend[i] = 0;
+      end
+      prochot = 0;
+      cycle = 0;
+      s1_valid = 0;
+      meta = 1;
+      sync = 1;
+      count = 0;
+    endfunction
+
+    function bit dom_warn(int d);
+      for (int j = 0; j < CPD; j++) if (warn[d*CPD+j]) return 1;
+      return 0;
+    endfunction
+
+    function bit dom_floor(int d);
+      if (prochot) return 1;
+      for (int j = 0; j < CPD; j++) if (trip[d*CPD+j] || fault[d*CPD+j]) return 1;
+      return 0;
+    endfunction
+
+    // Apply one clock edge with the inputs of the cycle before it
+    function void edge_step(therm_inputs in);
+      int i;
+      bit changed;
+      int age_next;
+      int move;
+      bit stuck_next;
+      bit faulted;
+      bit out_of_range;
+      bit request;
+
+      // Stage 1, uses the global fields of this cycle
+      if (s1_valid) begin
+        i = s1_idx;
+        out_of_range = (s1_code < in.smin) || (s1_code > in.smax);
+        changed = (s1_code != last_code[i]);
+        if (changed) age_next = 0;
+        else if (s1_pend && age[i] != 255) age_next = age[i] + 1;
+        else age_next = age[i];
+        move = (s1_pwr > ref_pwr[i]) ? s1_pwr - ref_pwr[i] : ref_pwr[i] - s1_pwr;
+        stuck_next = !changed && (stuck[i] || (in.stuck_buckets != 0 &&
+            age_next >= in.stuck_buckets && move > in.stuck_delta));
+        faulted = out_of_range || stuck_next;
+        if (s1_mask) begin
+          warn[i] = 0;
+          trip[i] = 0;
+          fault[i] = 0;
+          temp[i] = s1_code;
+          n_masked++;
+        end else if (faulted) begin
+          warn[i] = 1;
+          trip[i] = 1;
+          fault[i] = 1;
+          temp[i] = 'hFFF;
+          if (out_of_range) n_range++;
+          if (stuck_next && !stuck[i]) n_stuck++;
+        end else begin
+          fault[i] = 0;
+          temp[i] = s1_code;
+          if (s1_code >= s1_warn) begin
+            if (!warn[i]) n_warn_set++;
+            warn[i] = 1;
+          end else if (s1_code + in.hyst < s1_warn) begin
+            if (warn[i]) n_warn_clr++;
+            warn[i] = 0;
+          end else begin
+            n_hold++;
+          end
+          if (s1_code >= s1_trip) begin
+            if (!trip[i]) n_trip_set++;
+            trip[i] = 1;
+          end else if (s1_code + in.hyst < s1_trip) begin
+            if (trip[i]) n_trip_clr++;
+            trip[i] = 0;
+          end
+        end
+        stuck[i] = stuck_next;
+        last_code[i] = s1_code;
+        age[i] = age_next;
+        if (changed) ref_pwr[i] = s1_pwr;
+      end
+
+      // Stage 0, screened sensor of this cycle
+      i = int'(cycle % NS);
+      s1_valid = 1;
+      s1_idx = i;
+      s1_code = in.code[i];
+      s1_warn = in.warn_thr[i];
+      s1_trip = in.trip_thr[i];
+      s1_mask = in.mask[i];
+      s1_pend = pend[i];
+      s1_pwr = in.pwr[i];
+      if (in.bucket) begin
+        foreach (pend[j]) pend[j] = 1;
+      end else begin
+        pend[i] = 0;
+      end
+
+      // PROCHOT filter sees the synchronized sample of this cycle
+      request = !sync;
+      if (request == prochot) begin
+        count = 0;
+      end else if (count == Filter - 1) begin
+        prochot = request;
+        count = 0;
+        n_prochot++;
+      end else begin
+        count++;
+      end
+      sync = meta;
+      meta = in.prochot_n;
+
+      cycle++;
+    endfunction
+  endclass
+
+endpackage
