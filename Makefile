@@ -1,0 +1,54 @@
+# Kaimai-PCC build and test
+
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= 4
+TOP        := kpc_top
+RTL_F      := rtl/kpc.f
+LINT_VLT   := rtl/kpc_lint.vlt
+TB_F       := dv/tb/kpc_tb.f
+TB_OBJ     := $(BUILD)/tb
+TB_BIN     := $(TB_OBJ)/Vkpc_tb
+PYTHON     ?= python3
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 \
+	--x-assign unique --x-initial unique -j $(JOBS) \
+	-CFLAGS "-O1 -march=x86-64" 
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top tb clean
+
+all: lint test elab
+
+## lint: Verilator -Wall and slang on the shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator -Wall on $(TOP)"
+	verilator --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module $(TOP)
+
+lint-slang:
+	@echo "lint: slang on $(TOP)"
+	slang -Weverything -f $(RTL_F) --top $(TOP)
+
+## elab: Yosys reads the whole design and checks structure
+elab:
+	@mkdir -p $(BUILD)/elab
+	bash syn/elab.sh $(RTL_F) $(TOP) $(BUILD)/elab
+
+## test: unit testbenches, then top-level tests and the model checks
+test: test-unit test-top
+
+test-unit:
+	bash dv/scripts/run_unit_tests.sh $(BUILD)/unit
+
+tb: $(TB_BIN)
+
+$(TB_BIN): $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) $(TB_F)
+	@mkdir -p $(TB_OBJ)
+	verilator $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module kpc_tb -Mdir $(TB_OBJ) -o Vkpc_tb
+
+test-top: $(TB_BIN)
+	bash dv/scripts/run_top_tests.sh $(TB_BIN) dv/tests/top_tests.txt $(BUILD)/top
+
+clean:
+	rm -rf $(BUILD)
