@@ -20,6 +20,10 @@ rtl/kpc_cur_lim_sust.sv
 rtl/kpc_cur_lim.sv
 rtl/kpc_therm_prochot.sv
 rtl/kpc_therm.sv
+rtl/kpc_alloc_search.sv
+rtl/kpc_alloc_claim.sv
+rtl/kpc_alloc_core.sv
+rtl/kpc_alloc_dom.sv
 rtl/kpc_alloc.sv
 rtl/kpc_pi.sv
 rtl/kpc_dvfs_fsm.sv

@@ -5,31 +5,530 @@ module kpc_alloc
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  tick_t                             tick_i,
-    input  glob_regs_t                        glob_i,
-    input  part_regs_t [  Cfg.NumParts-1:0]   part_i,
-    input  part_idx_t  [  Cfg.NumCores-1:0]   core_map_i,
-    input  pwr_t                              plat_pwr_limit_i,
-    input  logic                              avg_valid_i,
-    input  pwr_core_t  [  Cfg.NumCores-1:0]   core_avg_i,
-    input  pwr_t       [Cfg.NumDomains-1:0]   dom_cap_i,
-    output logic                              busy_o,
-    output logic                              done_o,
-    output pwr_t       [  Cfg.NumParts-1:0]   part_budget_o,
-    output pwr_core_t  [  Cfg.NumCores-1:0]   core_budget_o,
-    output logic                              socket_oversub_o,
-    output logic       [Cfg.NumDomains-1:0]   dom_oversub_o,
-    output logic                              map_error_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Only the period strobe starts an allocation
+    // verilator lint_off UNUSEDSIGNAL
+    input  tick_t                           tick_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  glob_regs_t                      glob_i,
+    input  part_regs_t [  Cfg.NumParts-1:0] part_i,
+    input  part_idx_t  [  Cfg.NumCores-1:0] core_map_i,
+    input  pwr_t                            plat_pwr_limit_i,
+    input  logic                            avg_valid_i,
+    input  pwr_core_t  [  Cfg.NumCores-1:0] core_avg_i,
+    input  pwr_t       [Cfg.NumDomains-1:0] dom_cap_i,
+    output logic                            busy_o,
+    output logic                            done_o,
+    output pwr_t       [  Cfg.NumParts-1:0] part_budget_o,
+    output pwr_core_t  [  Cfg.NumCores-1:0] core_budget_o,
+    output logic                            socket_oversub_o,
+    output logic       [Cfg.NumDomains-1:0] dom_oversub_o,
+    output logic                            map_error_o
 );
 
-  assign busy_o = '0;
-  assign done_o = '0;
-  assign part_budget_o = '0;
-  assign core_budget_o = '0;
-  assign socket_oversub_o = '0;
-  assign dom_oversub_o = '0;
-  assign map_error_o = '0;
+  localparam int unsigned NP = Cfg.NumParts;
+  localparam int unsigned NC = Cfg.NumCores;
+  localparam int unsigned ND = Cfg.NumDomains;
+  localparam int unsigned IdxW = (NP > 1) ? $clog2(NP) : 1;
+  localparam int unsigned WeightBits = 16;
+  localparam int unsigned BoundCycles = 2000;
+
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [WeightBits-1:0] eng_weight_t;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StSetupLimit,
+    StSetupMin,
+    StSetupClaim,
+    StSetupWeight,
+    StFloor,
+    StSurplusSetup,
+    StSurplus,
+    StStrict,
+    StSum,
+    StCore,
+    StDomain
+  } state_e;
+
+  state_e state_q;
+  logic start;
+  logic busy_q;
+  logic done_q;
+
+  // Allocation inputs
+  pwr_t plat_limit_q;
+  pwr_t limit_q;
+  pwr_t [ND-1:0] dom_cap_q;
+  pwr_t [NP-1:0] demand_q;
+  pwr_t [NP-1:0] dmin_g_q;
+  pwr_t [NP-1:0] dmin_cap_q;
+  pwr_t [NP-1:0] floor_claim_q;
+  logic [NC-1:0] member_q;
+  logic map_error_q;
+  logic [NP-1:0] in_use;
+  logic [NP-1:0] has_core;
+  logic hard_cap;
+  logic strict;
+
+  // Search engine operands
+  logic eng_start_q;
+  pwr_t eng_budget_q;
+  logic [4:0] eng_shift_q;
+  pwr_t [NP-1:0] eng_claim_q;
+  eng_weight_t [NP-1:0] eng_weight_q;
+  logic eng_done;
+  logic eng_fit;
+  pwr_t [NP-1:0] eng_grant;
+  pwr_t eng_remain;
+
+  // Phase results
+  pwr_t [NP-1:0] floor_q;
+  pwr_t floor_remain_q;
+  pwr_t [NP-1:0] surplus_q;
+  pwr_t [NP-1:0] budget_q;
+  logic oversub_q;
+
+  // Strict priority
+  idx_t [NP-1:0] order_pos_q;
+  logic [IdxW:0] strict_step_q;
+  logic strict_issue_valid_q;
+  idx_t strict_part_q;
+  pwr_t strict_claim_q;
+  pwr_t strict_remain_q;
+  logic [PwrW:0] strict_diff;
+
+  // Core and domain phases
+  pwr_core_t [NC-1:0] core_claim;
+  logic claims_ready;
+  logic core_start_q;
+  logic core_done;
+  pwr_core_t [NC-1:0] core_guar;
+  pwr_core_t [NC-1:0] core_surplus;
+  logic dom_done;
+  pwr_core_t [NC-1:0] dom_budget;
+  logic [ND-1:0] dom_oversub;
+
+  logic [4:0] claim_shift;
+  idx_t [NP-1:0] order_pos;
+  logic [4:0] remain_bits;
+
+  // Count significant bits
+  function automatic logic [4:0] bit_length(input pwr_t value);
+    logic [4:0] length;
+    length = '0;
+    for (int i = 0; i < PwrW; i++) begin
+      if (value[i]) begin
+        length = 5'(i + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  assign start = tick_i.period && glob_i.cap_en;
+  assign hard_cap = (glob_i.policy == PolicyHardCap);
+  assign strict = (glob_i.policy == PolicyStrict);
+
+  // Decode partitions in use and mapped cores
+  always_comb begin
+    in_use   = '0;
+    has_core = '0;
+    for (int p = 0; p < NP; p++) begin
+      in_use[p] = (p < int'(glob_i.parts_in_use));
+    end
+    for (int c = 0; c < NC; c++) begin
+      for (int p = 0; p < NP; p++) begin
+        if (core_map_i[c] == part_idx_t'(p)) begin
+          has_core[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Sample the platform limit at the strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plat_limit_q <= '0;
+    end else if (start) begin
+      plat_limit_q <= plat_pwr_limit_i;
+    end
+  end
+
+  // Read the active registers after the strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q       <= '0;
+      dom_cap_q     <= '0;
+      demand_q      <= '0;
+      member_q      <= '0;
+      map_error_q   <= 1'b0;
+      dmin_g_q      <= '0;
+      dmin_cap_q    <= '0;
+      floor_claim_q <= '0;
+    end else begin
+      if (state_q == StSetupLimit) begin
+        limit_q     <= (glob_i.socket_limit < plat_limit_q) ? glob_i.socket_limit : plat_limit_q;
+        dom_cap_q   <= dom_cap_i;
+        map_error_q <= 1'b0;
+        for (int p = 0; p < NP; p++) begin
+          demand_q[p] <= (in_use[p] && has_core[p]) ? part_i[p].demand : '0;
+        end
+        for (int c = 0; c < NC; c++) begin
+          member_q[c] <= (int'(core_map_i[c]) < int'(glob_i.parts_in_use));
+          if (int'(core_map_i[c]) >= int'(glob_i.parts_in_use)) begin
+            map_error_q <= 1'b1;
+          end
+        end
+      end
+
+      if (state_q == StSetupMin) begin
+        for (int p = 0; p < NP; p++) begin
+          dmin_g_q[p]   <= (demand_q[p] < part_i[p].guarantee) ? demand_q[p] : part_i[p].guarantee;
+          dmin_cap_q[p] <= (demand_q[p] < part_i[p].cap) ? demand_q[p] : part_i[p].cap;
+        end
+      end
+
+      if (state_q == StSetupClaim) begin
+        for (int p = 0; p < NP; p++) begin
+          if (hard_cap && (part_i[p].cap < dmin_g_q[p])) begin
+            floor_claim_q[p] <= part_i[p].cap;
+          end else begin
+            floor_claim_q[p] <= dmin_g_q[p];
+          end
+        end
+      end
+    end
+  end
+
+  // Normalize the floor claims to 16-bit engine weights
+  always_comb begin
+    pwr_t claim_or;
+    logic [4:0] length;
+    claim_or = '0;
+    for (int p = 0; p < NP; p++) begin
+      claim_or = claim_or | floor_claim_q[p];
+    end
+    length = bit_length(claim_or);
+    claim_shift = (length > 5'(WeightBits)) ? (length - 5'(WeightBits)) : '0;
+  end
+
+  assign remain_bits = bit_length(floor_remain_q);
+
+  // Rank the partitions for strict priority, ties by index
+  always_comb begin
+    order_pos = '0;
+    for (int p = 0; p < NP; p++) begin
+      for (int q = 0; q < NP; q++) begin
+        if ((part_i[q].rank < part_i[p].rank) || ((part_i[q].rank == part_i[p].rank) && (q < p)))
+        begin
+          order_pos[p] = order_pos[p] + idx_t'(1);
+        end
+      end
+    end
+  end
+
+  // Load the engine for each phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_start_q  <= 1'b0;
+      eng_budget_q <= '0;
+      eng_shift_q  <= '0;
+      eng_claim_q  <= '0;
+      eng_weight_q <= '0;
+      order_pos_q  <= '0;
+    end else begin
+      eng_start_q <= 1'b0;
+
+      if (state_q == StSetupWeight) begin
+        eng_start_q  <= 1'b1;
+        eng_budget_q <= limit_q;
+        eng_shift_q  <= 5'd24 - claim_shift;
+        for (int p = 0; p < NP; p++) begin
+          eng_claim_q[p]  <= floor_claim_q[p];
+          eng_weight_q[p] <= eng_weight_t'(floor_claim_q[p] >> claim_shift);
+        end
+      end
+
+      if (state_q == StSurplusSetup) begin
+        eng_start_q  <= !strict;
+        eng_budget_q <= floor_remain_q;
+        eng_shift_q  <= 5'd24 - remain_bits;
+        for (int p = 0; p < NP; p++) begin
+          if (!strict && (part_i[p].weight == '0)) begin
+            eng_claim_q[p] <= '0;
+          end else begin
+            eng_claim_q[p] <= (hard_cap ? dmin_cap_q[p] : demand_q[p]) - floor_q[p];
+          end
+          eng_weight_q[p] <= eng_weight_t'(part_i[p].weight);
+        end
+        order_pos_q <= order_pos;
+      end
+    end
+  end
+
+  kpc_alloc_search #(
+      .Cfg(Cfg)
+  ) u_search (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (start),
+      .start_i (eng_start_q),
+      .budget_i(eng_budget_q),
+      .shift_i (eng_shift_q),
+      .claim_i (eng_claim_q),
+      .weight_i(eng_weight_q),
+      .done_o  (eng_done),
+      .fit_o   (eng_fit),
+      .grant_o (eng_grant),
+      .remain_o(eng_remain)
+  );
+
+  // Serve strict priority in rank order
+  assign strict_diff = {1'b0, strict_remain_q} - {1'b0, strict_claim_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strict_step_q        <= '0;
+      strict_issue_valid_q <= 1'b0;
+      strict_part_q        <= '0;
+      strict_claim_q       <= '0;
+      strict_remain_q      <= '0;
+    end else begin
+      strict_issue_valid_q <= 1'b0;
+      if (state_q == StSurplusSetup) begin
+        strict_step_q   <= '0;
+        strict_remain_q <= floor_remain_q;
+      end else if ((state_q == StStrict) && (strict_step_q < (IdxW + 1)'(NP))) begin
+        strict_step_q        <= strict_step_q + (IdxW + 1)'(1);
+        strict_issue_valid_q <= 1'b1;
+        for (int p = 0; p < NP; p++) begin
+          if (order_pos_q[p] == idx_t'(strict_step_q)) begin
+            strict_part_q  <= idx_t'(p);
+            strict_claim_q <= eng_claim_q[p];
+          end
+        end
+      end
+      if (strict_issue_valid_q) begin
+        strict_remain_q <= strict_diff[PwrW] ? '0 : strict_diff[PwrW-1:0];
+      end
+    end
+  end
+
+  // Collect the phase results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_q        <= '0;
+      floor_remain_q <= '0;
+      oversub_q      <= 1'b0;
+      surplus_q      <= '0;
+      budget_q       <= '0;
+    end else begin
+      if ((state_q == StFloor) && eng_done) begin
+        floor_q        <= eng_grant;
+        floor_remain_q <= eng_remain;
+        oversub_q      <= !eng_fit;
+      end
+      if ((state_q == StSurplus) && eng_done) begin
+        surplus_q <= eng_grant;
+      end
+      if (strict_issue_valid_q) begin
+        surplus_q[strict_part_q] <= strict_diff[PwrW] ? strict_remain_q : strict_claim_q;
+      end
+      if (state_q == StSum) begin
+        for (int p = 0; p < NP; p++) begin
+          budget_q[p] <= floor_q[p] + surplus_q[p];
+        end
+      end
+    end
+  end
+
+  // Sequence the phases
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= StIdle;
+      core_start_q <= 1'b0;
+    end else begin
+      core_start_q <= 1'b0;
+      if (start) begin
+        state_q <= StSetupLimit;
+      end else begin
+        unique case (state_q)
+          StIdle:         state_q <= StIdle;
+          StSetupLimit:   state_q <= StSetupMin;
+          StSetupMin:     state_q <= StSetupClaim;
+          StSetupClaim:   state_q <= StSetupWeight;
+          StSetupWeight:  state_q <= StFloor;
+          StFloor:        if (eng_done) state_q <= StSurplusSetup;
+          StSurplusSetup: state_q <= strict ? StStrict : StSurplus;
+          StSurplus:      if (eng_done) state_q <= StSum;
+          StStrict: begin
+            if (strict_step_q == (IdxW + 1)'(NP) && !strict_issue_valid_q) begin
+              state_q <= StSum;
+            end
+          end
+          StSum: begin
+            core_start_q <= 1'b1;
+            state_q      <= StCore;
+          end
+          StCore:         if (core_done) state_q <= StDomain;
+          StDomain:       if (dom_done) state_q <= StIdle;
+          default:        state_q <= StIdle;
+        endcase
+      end
+    end
+  end
+
+  kpc_alloc_claim #(
+      .Cfg(Cfg)
+  ) u_claim (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (start),
+      .avg_valid_i(avg_valid_i),
+      .core_avg_i (core_avg_i),
+      .headroom_i (glob_i.headroom),
+      .claim_o    (core_claim),
+      .ready_o    (claims_ready)
+  );
+
+  kpc_alloc_core #(
+      .Cfg(Cfg)
+  ) u_core (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (start),
+      .claim_i       (core_claim),
+      .claims_ready_i(claims_ready),
+      .start_i       (core_start_q),
+      .core_map_i    (core_map_i),
+      .member_i      (member_q),
+      .budget_i      (budget_q),
+      .floor_i       (floor_q),
+      .done_o        (core_done),
+      .guar_o        (core_guar),
+      .surplus_o     (core_surplus)
+  );
+
+  kpc_alloc_dom #(
+      .Cfg(Cfg)
+  ) u_dom (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (start),
+      .start_i  (core_done),
+      .guar_i   (core_guar),
+      .surplus_i(core_surplus),
+      .cap_i    (dom_cap_q),
+      .done_o   (dom_done),
+      .budget_o (dom_budget),
+      .oversub_o(dom_oversub)
+  );
+
+  // Publish every result in one cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q           <= 1'b0;
+      done_q           <= 1'b0;
+      part_budget_o    <= '0;
+      core_budget_o    <= '0;
+      socket_oversub_o <= 1'b0;
+      dom_oversub_o    <= '0;
+      map_error_o      <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      if (start) begin
+        busy_q <= 1'b1;
+      end else if ((state_q == StDomain) && dom_done) begin
+        busy_q           <= 1'b0;
+        done_q           <= 1'b1;
+        part_budget_o    <= budget_q;
+        core_budget_o    <= dom_budget;
+        socket_oversub_o <= oversub_q;
+        dom_oversub_o    <= dom_oversub;
+        map_error_o      <= map_error_q;
+      end
+    end
+  end
+
+  assign busy_o = busy_q;
+  assign done_o = done_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  pwr_t limit_pub_q;
+  pwr_t [ND-1:0] cap_pub_q;
+  logic [15:0] run_cycles_q;
+  logic [PwrW+IdxW:0] part_sum;
+  logic [NP-1:0][PwrW+1:0] core_sum;
+  logic [ND-1:0][PwrW+1:0] dom_sum;
+  logic [NP-1:0] part_ok;
+  logic [ND-1:0] dom_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_pub_q  <= '0;
+      cap_pub_q    <= '0;
+      run_cycles_q <= '0;
+    end else begin
+      if ((state_q == StDomain) && dom_done) begin
+        limit_pub_q <= limit_q;
+        cap_pub_q   <= dom_cap_q;
+      end
+      if (start) begin
+        run_cycles_q <= '0;
+      end else if (busy_q && (run_cycles_q != '1)) begin
+        run_cycles_q <= run_cycles_q + 16'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    part_sum = '0;
+    core_sum = '0;
+    dom_sum  = '0;
+    for (int p = 0; p < NP; p++) begin
+      part_sum = part_sum + (PwrW + IdxW + 1)'(part_budget_o[p]);
+    end
+    for (int c = 0; c < NC; c++) begin
+      for (int p = 0; p < NP; p++) begin
+        if (core_map_i[c] == part_idx_t'(p)) begin
+          core_sum[p] = core_sum[p] + (PwrW + 2)'(core_budget_o[c]);
+        end
+      end
+      dom_sum[c/Cfg.CoresPerDomain] = dom_sum[c/Cfg.CoresPerDomain] + (PwrW + 2)'(core_budget_o[c]);
+    end
+    for (int p = 0; p < NP; p++) begin
+      part_ok[p] = (core_sum[p] <= (PwrW + 2)'(part_budget_o[p]));
+    end
+    for (int d = 0; d < ND; d++) begin
+      dom_ok[d] = (dom_sum[d] <= (PwrW + 2)'(cap_pub_q[d]));
+    end
+  end
+
+  a_socket_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_q |-> part_sum <= (PwrW + IdxW + 1)'(limit_pub_q));
+
+  a_part_core_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> &part_ok);
+
+  a_dom_core_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> &dom_ok);
+
+  a_done_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy_q |-> run_cycles_q < 16'(BoundCycles));
+
+  a_done_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> !busy_q);
+
+  a_no_strobe_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i.period |-> !busy_q);
+
+  a_surplus_claim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StSurplus |-> floor_remain_q <= limit_q);
+`endif
 
 endmodule

@@ -1,0 +1,477 @@
+Budget allocation
+=================
+
+``kpc_alloc`` splits the socket power limit over the partitions once per
+control period and then splits each partition's budget over its cores. It
+starts on the period strobe when capping is enabled, runs a floor phase and a
+surplus phase over the partitions, waits for the period's core averages, runs
+the core phase, and publishes every budget in one cycle with a ``done_o``
+pulse. The worst case is 1,015 cycles from the strobe to ``done_o`` at the
+full size when the averages arrive within 64 cycles of the strobe, as the
+power estimator guarantees, against the 2,000 cycles allowed by the
+specification.
+
+Every phase hands out budget through a remaining-budget register that starts
+at the phase's budget and is reduced by each grant, and a grant is never larger
+than what remains. The sum of the partition budgets therefore never exceeds the
+socket limit, a partition's core budgets never exceed its budget, and a
+domain's core budgets never exceed its cap, whatever the search found.
+
+All power values are unsigned with 1 LSB = 2^-10 W. Partition values are 24
+bits and core values are 16 bits.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``tick_i``
+     - in
+     - ``tick_t``
+     - Timebase strobes. Only ``period`` is used.
+   * - ``glob_i``
+     - in
+     - ``glob_regs_t``
+     - Global registers. Fields used: ``cap_en``, ``policy``,
+       ``parts_in_use``, ``socket_limit``, ``headroom``.
+   * - ``part_i[p]``
+     - in
+     - ``part_regs_t``
+     - Active partition registers: demand, weight, guarantee, cap, rank.
+   * - ``core_map_i[c]``
+     - in
+     - ``part_idx_t``
+     - Active core-to-partition map.
+   * - ``plat_pwr_limit_i``
+     - in
+     - ``pwr_t``
+     - Platform power limit, sampled in the strobe cycle.
+   * - ``avg_valid_i``
+     - in
+     - ``logic``
+     - One-cycle pulse when ``core_avg_i`` holds the new period averages.
+   * - ``core_avg_i[c]``
+     - in
+     - ``pwr_core_t``
+     - Average power of core c over the last period.
+   * - ``dom_cap_i[d]``
+     - in
+     - ``pwr_t``
+     - Budget cap of domain d from the current limiter.
+   * - ``busy_o``
+     - out
+     - ``logic``
+     - High while an allocation runs.
+   * - ``done_o``
+     - out
+     - ``logic``
+     - One-cycle pulse when every output below takes its new value.
+   * - ``part_budget_o[p]``
+     - out
+     - ``pwr_t``
+     - Budget of partition p. Reset value 0.
+   * - ``core_budget_o[c]``
+     - out
+     - ``pwr_core_t``
+     - Budget of core c. Reset value 0.
+   * - ``socket_oversub_o``
+     - out
+     - ``logic``
+     - The floor claims exceeded the socket limit. Level, reset value 0.
+   * - ``dom_oversub_o[d]``
+     - out
+     - ``logic``
+     - The guaranteed parts of domain d exceeded its cap. Level, reset value 0.
+   * - ``map_error_o``
+     - out
+     - ``logic``
+     - A core is mapped to a partition that is not in use. Level, reset
+       value 0.
+
+Inputs of one allocation
+------------------------
+
+Call the cycle in which ``tick_i.period`` is high with ``glob_i.cap_en`` set
+cycle S. The allocator reads its inputs as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Read
+   * - ``plat_pwr_limit_i``
+     - In cycle S.
+   * - ``glob_i.socket_limit``, ``policy``, ``parts_in_use``, ``part_i``,
+       ``core_map_i``
+     - Active copies, from cycle S+1 on. They change only at the next
+       strobe.
+   * - ``dom_cap_i``
+     - In cycle S+1, held for the whole allocation.
+   * - ``core_avg_i``, ``glob_i.headroom``
+     - In the NumCores/4 cycles after the first ``avg_valid_i`` pulse seen in
+       cycle S or later.
+
+The socket limit is L = min(``socket_limit``, ``plat_pwr_limit_i``).
+
+Partition p is in use when p < ``parts_in_use``. A core belongs to partition p
+when ``core_map_i[c]`` = p and p is in use. The effective demand of partition
+p is its DEMAND register if p is in use and at least one core belongs to it,
+and 0 otherwise. Below, d_p is the effective demand, g_p the guarantee, k_p
+the cap and w_p the 8-bit weight.
+
+Partition phases
+----------------
+
+The partition budget is P_p = F_p + U_p, the floor allocation plus the surplus
+allocation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 28 24 30
+
+   * - Phase
+     - Claim x_p
+     - Weight
+     - Budget
+   * - Floor, fair share and strict priority
+     - c_p = min(d_p, g_p)
+     - the claims (common fraction)
+     - L
+   * - Floor, hard cap
+     - c_p = min(d_p, g_p, k_p)
+     - the claims (common fraction)
+     - L
+   * - Surplus, fair share
+     - d_p - F_p
+     - w_p
+     - B = L - sum F
+   * - Surplus, hard cap
+     - min(d_p, k_p) - F_p
+     - w_p
+     - B = L - sum F
+   * - Surplus, strict priority
+     - d_p - F_p
+     - in rank order
+     - B = L - sum F
+
+The exact allocation that the hardware approximates is the following.
+
+* Floor. If sum c_p <= L, then F_p = c_p. Otherwise F_p = c_p * L / sum c,
+  and ``socket_oversub_o`` is set.
+* Weighted surplus (fair share, hard cap). U_p = min(x_p, w_p * theta) with
+  the largest theta >= 0 for which sum U_p <= B. A partition of weight 0
+  receives no surplus. If the claims of the partitions of non-zero weight fit
+  in B together, each of them receives its claim.
+* Strict priority. The partitions are served in ascending RANK, ties in
+  ascending index. Each receives U_p = min(x_p, R), where R is what the
+  partitions before it left of B.
+
+A hard cap bounds a partition from above (P_p <= min(d_p, k_p)) and the
+guarantee from below (P_p = min(d_p, g_p) whenever the floor claims fit in L).
+
+Search engine
+~~~~~~~~~~~~~
+
+The floor and weighted surplus phases use one search engine. For a trial
+level lambda (24-bit unsigned) it forms, one partition per cycle,
+
+    v_p = min(x_p, floor(W_p * lambda / 2^sh))
+
+and the sum of v_p over the partitions. It first checks the sum of the claims
+against the budget. If it fits, every partition receives its claim. Otherwise
+it sets lambda by bisection from bit 23 to bit 0, keeping a bit when the sum
+stays within the budget, so lambda is the largest 24-bit value whose sum fits.
+A final pass grants v_p in ascending partition order through the
+remaining-budget register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 20 30
+
+   * - Phase
+     - Engine weight W_p
+     - sh
+     - Grid step of the level
+   * - Floor
+     - floor(c_p / 2^s), s = max(0, bitlen(max c) - 16)
+     - 24 - s
+     - a fraction 2^-24 of each claim
+   * - Weighted surplus
+     - w_p
+     - 24 - bitlen(B)
+     - 2^-sh LSB per unit of weight
+
+Here bitlen(v) is the number of bits up to the highest one bit of v (0 for
+v = 0). In the floor phase lambda / 2^24 is the common fraction, and W_p is
+the claim truncated to 16 significant bits. In the surplus phase the grid is
+chosen so that lambda = 2^24 - 1 grants at least B to any partition of weight
+1, so the largest useful level is always on the grid. The claim of a
+partition of weight 0 is replaced by 0 before the surplus search.
+
+Error against exact water-filling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budget left over at the end of a phase (below one grid step per
+partition) is not handed out again. The differences to the exact allocation
+are bounded as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Bound on abs(P_p - exact P_p), every partition
+   * - Floor claims fit in L
+     - F_p is exact. The surplus error is below 8 * (w_max * 2^-sh + 1),
+       which is at most L/4096 + 8 LSB.
+   * - Floor claims exceed L
+     - L/2048 + 32 LSB. The 16-bit engine weights change each share by at
+       most 9 * 2^-15 of L, and the floor and grant rounding by a few LSB.
+
+Both are well inside the specification's 1% of L for L above 4 W. The sum of
+the partition budgets is at most L in every case.
+
+Strict priority
+~~~~~~~~~~~~~~~
+
+The rank order is formed from the RANK registers of all partitions, including
+those not in use, which have a zero claim. The grants are exact: U_p =
+min(x_p, R) and R is reduced by U_p, one partition per cycle.
+
+Core phase
+----------
+
+The core phase starts when the partition phases are done and the claims of
+the cores are ready. The claim of core c is
+
+    x_c = min(65535, a_c + floor(a_c * H / 256))
+
+where a_c is ``core_avg_i[c]`` and H is ``glob_i.headroom``. A core that does
+not belong to a partition has claim 0 and budget 0.
+
+For each partition p with n_p cores, the allocator finds two integer levels in
+0 to 65535 by 16-bit bisection, both for all partitions in the same sweeps:
+
+* total level: the largest lt_p with sum over the cores of min(x_c, lt_p) <= P_p
+* guaranteed level: the largest lg_p with sum over the cores of
+  min(x_c, lg_p) <= F_p
+
+The residues Et_p = P_p - sum min(x_c, lt_p) and Eg_p = F_p - sum min(x_c,
+lg_p) are spread evenly. The share of each core is
+
+    e = E                                  if n_p = 1
+    e = floor(E * floor(65536 / n_p) / 65536)   if n_p >= 2
+
+computed from a constant table of floor(65536 / n) for n = 2 to 32. Note that
+the residue is below n_p unless every core of the partition is at its claim,
+so the share is 0 except in that case. Then, per core,
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Formula
+   * - total t_c
+     - min(65535, min(x_c, lt_p) + et_p)
+   * - guaranteed part q_c
+     - min(t_c, 65535, min(x_c, lg_p) + eg_p)
+   * - surplus part s_c
+     - t_c - q_c
+
+The cores are granted in ascending index through two remaining-budget
+registers per partition, starting at P_p for t_c and at F_p for q_c, so the
+grants never exceed them. With the formulas above the registers never clip,
+and they serve as the conservation guarantee. Each core budget saturates at
+65535 (about 64 W). A partition budget larger than 65535 * n_p is therefore
+not handed out in full, and the part above that stays unused.
+
+Domain caps
+~~~~~~~~~~~
+
+Each domain d contains the cores d*4 to d*4+3. Let Q be the sum of their
+guaranteed parts, T the sum of their totals and C = ``dom_cap_i[d]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Case
+     - Core budget
+     - ``dom_oversub_o[d]``
+   * - T <= C
+     - t_c
+     - 0
+   * - Q <= C < T
+     - q_c + min(s_c, mu), mu the integer water level of the s_c with
+       budget C - Q
+     - 0
+   * - C < Q
+     - min(q_c, mu), mu the integer water level of the q_c with budget C
+     - 1
+
+The integer water level of values v_i with budget R is the largest integer mu
+with sum min(v_i, mu) <= R. It is computed in closed form: with the four
+values sorted ascending and prefix sums S_k of the k smallest, mu is the
+largest of floor((R - S_k) / (4 - k)) over k = 0 to 3 with S_k <= R. The
+division by 3 is a multiply by 349526 and a shift by 20, exact for the
+clamped operand range (below 2^18). The guaranteed parts of a domain are kept
+before any surplus, so one tenant's load on a shared rail never takes another
+tenant's guarantee. Budget removed by a cap is not offered to any other core
+in that period. The final grants also pass through a remaining-budget register
+per domain that starts at C.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Meaning and update
+   * - ``socket_oversub_o``
+     - Sum of the floor claims > L in the last allocation. Changes with
+       ``done_o``.
+   * - ``dom_oversub_o[d]``
+     - Sum of the guaranteed parts of domain d > its cap in the last
+       allocation. Changes with ``done_o``.
+   * - ``map_error_o``
+     - A core is mapped to a partition >= ``parts_in_use`` in the last
+       allocation. Changes with ``done_o``. Such a core gets budget 0 and adds
+       nothing to any partition.
+
+All three hold their value until the next ``done_o``. They are 0 after reset.
+
+Timing
+------
+
+``busy_o`` is high from cycle S+1 to the cycle before ``done_o``. In the cycle
+in which ``done_o`` is high, ``busy_o`` is low and every output shows the new
+values. When ``glob_i.cap_en`` is 0 in cycle S, nothing starts and every
+output keeps its value.
+
+The schedule below is the worst case at 8 partitions and 32 cores, with the
+averages arriving by cycle S+678.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 20 25
+
+   * - Step
+     - Cycles
+     - Cycles after S
+     - Notes
+   * - Setup (limit, demands, floor claims, weights)
+     - 4
+     - 1 to 4
+     -
+   * - Floor phase
+     - 340
+     - 5 to 344
+     - 26 sweeps of NumParts + 5 cycles
+   * - Surplus setup
+     - 1
+     - 345
+     -
+   * - Surplus phase, fair share or hard cap
+     - 340
+     - 346 to 685
+     - as the floor phase
+   * - Budget sums
+     - 1
+     - 686
+     -
+   * - Core phase start
+     - 2
+     - 687 to 688
+     -
+   * - Core levels
+     - 208
+     - 689 to 896
+     - 16 sweeps of NumCores/4 + 5 cycles
+   * - Residue shares
+     - 20
+     - 897 to 916
+     - 16 products, one per cycle
+   * - Core grants
+     - 40
+     - 917 to 956
+     - one core per cycle
+   * - Domain levels
+     - 21
+     - 957 to 977
+     - one domain per cycle, 12-stage pipeline
+   * - Domain grants
+     - 37
+     - 978 to 1014
+     - one core per cycle
+   * - ``done_o``
+     -
+     - 1015
+     -
+
+``done_o`` therefore comes at most 1,015 cycles after the strobe. The
+schedule shortens in two cases. A search whose claims all fit ends after its
+claim check and grant pass (28 cycles instead of 340). The strict-priority
+surplus phase takes 10 cycles (cycles 346 to 355), so ``done_o`` comes in
+cycle S+685 when the floor search runs.
+
+The claims of the cores are computed in the 10 cycles after the
+``avg_valid_i`` pulse, in parallel with the partition phases. If the pulse
+comes in cycle A later than S+678, the core levels start in cycle A+11 and
+``done_o`` comes in cycle A+337.
+
+Collisions and special cases
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Mode or partition register write while the allocator runs
+     - Only the pending copy changes. The running allocation uses the active
+       copies loaded at its strobe.
+   * - ``avg_valid_i`` in cycle S
+     - Used by this allocation.
+   * - ``avg_valid_i`` after cycle S, before the partition phases end
+     - The claims are computed at once, and the core phase starts when the
+       partition phases end.
+   * - ``avg_valid_i`` after the partition phases end
+     - The allocator waits for it, with ``busy_o`` high.
+   * - A second ``avg_valid_i`` pulse during one allocation
+     - Ignored. The first pulse in or after cycle S is used.
+   * - ``avg_valid_i`` while idle
+     - Ignored.
+   * - ``glob_i.cap_en`` cleared during an allocation
+     - The allocation completes and publishes. The next strobe starts none.
+   * - ``glob_i.cap_en`` set between strobes
+     - The first allocation starts at the next strobe.
+   * - Period strobe while busy (the timebase minimum prevents it)
+     - The running allocation is abandoned without ``done_o`` and a new one
+       starts. An assertion flags it.
+   * - ``plat_pwr_limit_i`` or ``dom_cap_i`` change during an allocation
+     - No effect until the next allocation.
+   * - Partition not in use, or with no core
+     - Budget 0, and every core mapped to it gets budget 0.
+   * - Weight 0
+     - No surplus in fair-share and hard-cap modes.
+   * - POLICY value 3
+     - Treated as fair share.
+   * - Guarantees summing to exactly L, every partition demanding at least
+       its guarantee (and, in hard-cap mode, capped at or above it)
+     - Every partition receives exactly its guarantee, and no surplus
+       remains.
+
+A reset abandons a running allocation. ``busy_o`` and ``done_o`` are 0 from
+the reset on, and the budgets and status outputs are 0 until the first
+``done_o``.
