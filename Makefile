@@ -26,9 +26,13 @@ lint-verilator:
 	@echo "lint: verilator -Wall on $(TOP)"
 	verilator --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module $(TOP)
 
+# slang waivers: unique case keeps a default so that an illegal encoding goes to a
+# known state; width casts that are no-ops at full size are needed at reduced sizes
+SLANG_FLAGS := -Wextra -Werror -Wno-case-redundant-default -Wno-useless-cast
+
 lint-slang:
 	@echo "lint: slang on $(TOP)"
-	slang -Weverything -f $(RTL_F) --top $(TOP)
+	slang $(SLANG_FLAGS) -f $(RTL_F) --top $(TOP)
 
 ## elab: Yosys reads the whole design and checks structure
 elab:
