@@ -7,6 +7,7 @@ TOP        := kpc_top
 RTL_F      := rtl/kpc.f
 LINT_VLT   := rtl/kpc_lint.vlt
 TB_F       := dv/tb/kpc_tb.f
+REF_F      := dv/ref/kpc_ref.f
 TB_OBJ     := $(BUILD)/tb
 TB_BIN     := $(TB_OBJ)/Vkpc_tb
 PYTHON     ?= python3
@@ -15,7 +16,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 \
 	--x-assign unique --x-initial unique -j $(JOBS) \
 	-CFLAGS "-O1 -march=x86-64" 
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top tb clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-ref test-top test-models tb clean
 
 all: lint test elab
 
@@ -39,20 +40,32 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	bash syn/elab.sh $(RTL_F) $(TOP) $(BUILD)/elab
 
-## test: unit testbenches, then top-level tests and the model checks
-test: test-unit test-top
+## test: unit testbenches, the reference model self-test, top-level tests and the model checks
+test: test-unit test-ref test-top test-models
 
 test-unit:
 	bash dv/scripts/run_unit_tests.sh $(BUILD)/unit
 
+test-ref:
+	@mkdir -p $(BUILD)/ref_selftest
+	verilator --binary --timing --assert -Wno-fatal -j $(JOBS) +incdir+dv/ref rtl/kpc_pkg.sv \
+		dv/ref/kpc_pwr_probe_if.sv dv/ref/kpc_ref_pkg.sv dv/ref/kpc_ref_selftest.sv \
+		--top-module kpc_ref_selftest -Mdir $(BUILD)/ref_selftest -o selftest
+	$(BUILD)/ref_selftest/selftest
+
 tb: $(TB_BIN)
 
-$(TB_BIN): $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) $(TB_F)
+$(TB_BIN): $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) $(TB_F) $(REF_F)
 	@mkdir -p $(TB_OBJ)
-	verilator $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module kpc_tb -Mdir $(TB_OBJ) -o Vkpc_tb
+	verilator $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(REF_F) -f $(TB_F) --top-module kpc_tb -Mdir $(TB_OBJ) -o Vkpc_tb
 
 test-top: $(TB_BIN)
 	bash dv/scripts/run_top_tests.sh $(TB_BIN) dv/tests/top_tests.txt $(BUILD)/top
+
+## test-models: NumPy estimation and SciPy loop checks on the traces of test-top
+test-models:
+	$(PYTHON) dv/scripts/est_numpy.py $(BUILD)/top/pwr_est_trace_1.txt
+	$(PYTHON) dv/scripts/pi_scipy.py $(BUILD)/top/pwr_pi_scipy_1.txt
 
 clean:
 	rm -rf $(BUILD)

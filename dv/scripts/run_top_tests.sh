@@ -21,6 +21,8 @@ while read -r name seed args; do
   # Skip blank lines and comments
   [[ -z "${name}" || "${name}" == \#* ]] && continue
   log="$out/${name}_${seed}.log"
+  # Trace files go to the output folder
+  args=${args//@OUT@/$out}
   echo "test: $name seed $seed"
   start=$(date +%s)
   "$bin" +TEST="$name" +SEED="$seed" ${args:-} > "$log" 2>&1

@@ -1,0 +1,5 @@
++define+KPC_PWR_PROBE
++incdir+dv/ref
+dv/ref/kpc_pwr_probe_if.sv
+dv/ref/kpc_ref_pkg.sv
+dv/ref/kpc_pwr_probe.sv
