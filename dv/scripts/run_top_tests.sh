@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Run the top-level tests listed in a test list against one testbench binary
+# Run the top-level tests of a test list against one testbench binary, several at a time
 set -uo pipefail
 bin=$1
 list=$2
 out=$3
+jobs=${TEST_JOBS:-$(nproc)}
 known=${KNOWN_FAILURES:-dv/tests/known_failures.txt}
 mkdir -p "$out"
 
@@ -12,51 +13,73 @@ if [ ! -x "$bin" ]; then
   exit 1
 fi
 
+# Run one test line and leave its verdict in a .result file
+run_one() {
+  local name=$1 seed=$2 args=$3
+  local log="$out/${name}_${seed}.log"
+  args=${args//@OUT@/$out}
+  local start rc secs verdict
+  start=$(date +%s)
+  # shellcheck disable=SC2086
+  "$bin" +TEST="$name" +SEED="$seed" $args > "$log" 2>&1
+  rc=$?
+  secs=$(($(date +%s) - start))
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+    verdict=pass
+  else
+    verdict=fail
+  fi
+  echo "$verdict $rc $secs" > "$out/${name}_${seed}.result"
+  echo "test: $name seed $seed: $verdict ($secs s)"
+}
+export -f run_one
+export bin out
+
+# Start every listed test, at most $jobs at once
+grep -vE '^[[:space:]]*(#|$)' "$list" |
+  while read -r name seed args; do
+    rm -f "$out/${name}_${seed}.result"
+    printf '%s\0%s\0%s\0' "$name" "$seed" "${args:-}"
+  done |
+  xargs -0 -n 3 -P "$jobs" bash -c 'run_one "$0" "$1" "$2"'
+
+# Collect the verdicts in list order
 pass=0
 fail=0
 xfail=0
 xpass=0
 failed=()
-while read -r name seed args; do
-  # Skip blank lines and comments
-  [[ -z "${name}" || "${name}" == \#* ]] && continue
+while read -r name seed _; do
+  res="$out/${name}_${seed}.result"
   log="$out/${name}_${seed}.log"
-  # Trace files go to the output folder
-  args=${args//@OUT@/$out}
-  echo "test: $name seed $seed"
-  start=$(date +%s)
-  "$bin" +TEST="$name" +SEED="$seed" ${args:-} > "$log" 2>&1
-  rc=$?
-  secs=$(( $(date +%s) - start ))
-  ok=0
-  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-    ok=1
-  fi
+  verdict=fail
+  [ -f "$res" ] && read -r verdict _ _ < "$res"
   expected_fail=0
   if [ -f "$known" ] && grep -qE "^${name}([[:space:]]|$)" "$known"; then
     expected_fail=1
   fi
-  if [ $ok -eq 1 ] && [ $expected_fail -eq 0 ]; then
-    echo "  PASS ($secs s)"
+  if [ "$verdict" = pass ] && [ $expected_fail -eq 0 ]; then
     pass=$((pass + 1))
-  elif [ $ok -eq 1 ]; then
-    echo "  XPASS ($secs s): listed as a known failure but passed, update $known"
+  elif [ "$verdict" = pass ]; then
+    echo "XPASS $name seed $seed: listed as a known failure but passed, update $known"
     xpass=$((xpass + 1))
   elif [ $expected_fail -eq 1 ]; then
-    echo "  XFAIL ($secs s): known failure, see $known"
-    tail -n 3 "$log" | sed 's/^/    /'
+    echo "XFAIL $name seed $seed: known failure, see $known"
     xfail=$((xfail + 1))
   else
-    echo "  FAIL ($secs s, exit $rc), log $log"
-    tail -n 15 "$log" | sed 's/^/    /'
+    echo "FAIL $name seed $seed, log $log"
+    tail -n 15 "$log" 2> /dev/null | sed 's/^/    /'
     fail=$((fail + 1))
-    failed+=("$name")
+    failed+=("$name/$seed")
   fi
-done < "$list"
+done < <(grep -vE '^[[:space:]]*(#|$)' "$list")
 
 echo "top-level tests: $pass passed, $fail failed, $xfail known failures, $xpass unexpected passes"
 if [ $((pass + fail + xfail + xpass)) -eq 0 ]; then
   echo "run_top_tests: FAILED, no test ran"
   exit 1
 fi
-[ $fail -eq 0 ] || { echo "failed: ${failed[*]}"; exit 1; }
+[ $fail -eq 0 ] || {
+  echo "failed: ${failed[*]}"
+  exit 1
+}

@@ -1,38 +1,63 @@
 #!/usr/bin/env bash
-# Build and run every unit testbench (dv/unit/<unit>/run.sh <build dir>)
+# Build and run every unit testbench (dv/unit/<unit>/run.sh <build dir>), several at a time
 set -uo pipefail
 out=$1
+jobs=${UNIT_JOBS:-4}
 known=${KNOWN_FAILURES:-dv/tests/known_failures.txt}
 mkdir -p "$out"
+
+# Run one unit testbench and leave its verdict in a .result file
+run_unit() {
+  local script=$1
+  local unit
+  unit=$(basename "$(dirname "$script")")
+  local log="$out/$unit.log"
+  local start rc verdict
+  start=$(date +%s)
+  bash "$script" "$out/$unit" > "$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+    verdict=pass
+  else
+    verdict=fail
+  fi
+  echo "$verdict $rc" > "$out/$unit.result"
+  echo "unit test: $unit: $verdict ($(($(date +%s) - start)) s)"
+}
+export -f run_unit
+export out
+
+scripts=(dv/unit/*/run.sh)
+if [ ! -e "${scripts[0]}" ]; then
+  echo "run_unit_tests: FAILED, no unit testbench found"
+  exit 1
+fi
+rm -f "$out"/*.result
+printf '%s\0' "${scripts[@]}" | xargs -0 -n 1 -P "$jobs" bash -c 'run_unit "$0"'
 
 pass=0
 fail=0
 xfail=0
 failed=()
-for script in dv/unit/*/run.sh; do
-  [ -e "$script" ] || continue
+for script in "${scripts[@]}"; do
   unit=$(basename "$(dirname "$script")")
-  log="$out/$unit.log"
-  echo "unit test: $unit"
-  bash "$script" "$out/$unit" > "$log" 2>&1
-  rc=$?
-  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-    echo "  PASS"
+  verdict=fail
+  [ -f "$out/$unit.result" ] && read -r verdict _ < "$out/$unit.result"
+  if [ "$verdict" = pass ]; then
     pass=$((pass + 1))
   elif [ -f "$known" ] && grep -qE "^unit_${unit}([[:space:]]|$)" "$known"; then
-    echo "  XFAIL: known failure, see $known"
+    echo "XFAIL $unit: known failure, see $known"
     xfail=$((xfail + 1))
   else
-    echo "  FAIL (exit $rc), log $log"
-    tail -n 15 "$log" | sed 's/^/    /'
+    echo "FAIL $unit, log $out/$unit.log"
+    tail -n 15 "$out/$unit.log" | sed 's/^/    /'
     fail=$((fail + 1))
     failed+=("$unit")
   fi
 done
 
 echo "unit tests: $pass passed, $fail failed, $xfail known failures"
-if [ $((pass + fail + xfail)) -eq 0 ]; then
-  echo "run_unit_tests: FAILED, no unit testbench found"
+[ $fail -eq 0 ] || {
+  echo "failed: ${failed[*]}"
   exit 1
-fi
-[ $fail -eq 0 ] || { echo "failed: ${failed[*]}"; exit 1; }
+}
