@@ -57,9 +57,10 @@ module kpc_cfg_axi
   logic                       ar_fire;
   logic                       r_fire;
 
-  assign aw_ready = live_q && !aw_full_q;
-  assign w_ready  = live_q && !w_full_q;
-  assign ar_ready = live_q && !ar_full_q;
+  // Gate readies with the reset itself, so the port is quiet from the moment reset asserts
+  assign aw_ready = rst_ni && live_q && !aw_full_q;
+  assign w_ready  = rst_ni && live_q && !w_full_q;
+  assign ar_ready = rst_ni && live_q && !ar_full_q;
   assign aw_fire  = aw_ready && axi_req_i.aw_valid;
   assign w_fire   = w_ready && axi_req_i.w_valid;
   assign b_fire   = b_valid_q && axi_req_i.b_ready;
@@ -158,10 +159,10 @@ module kpc_cfg_axi
     axi_rsp_o          = '0;
     axi_rsp_o.aw_ready = aw_ready;
     axi_rsp_o.w_ready  = w_ready;
-    axi_rsp_o.b_valid  = b_valid_q;
+    axi_rsp_o.b_valid  = rst_ni && b_valid_q;
     axi_rsp_o.b_resp   = b_resp_q;
     axi_rsp_o.ar_ready = ar_ready;
-    axi_rsp_o.r_valid  = r_valid_q;
+    axi_rsp_o.r_valid  = rst_ni && r_valid_q;
     axi_rsp_o.r.resp   = r_resp_q;
     axi_rsp_o.r.data   = r_data_q;
   end

@@ -482,13 +482,14 @@ Domain d occupies 0x0200 + 0x40 * d to 0x023F + 0x40 * d.
      - STATE
      - [5:0] RATIO, [13:8] RATIO_NEXT, [16] F_BUSY, [31:24] VCODE
      - RO
-     - 0x0
-     - Sequencer operating point of the domain.
+     - 0xFF001414
+     - Sequencer operating point of the domain. After reset the ratios read
+       as the boot ratio and VCODE as 255 (rail unknown).
    * - 0x24
      - REQ_RATIO
      - [5:0] RATIO
      - RO
-     - 0x0
+     - 0x14
      - Ratio last requested by the PI loops for the domain.
    * - 0x28
      - FLAGS
@@ -557,7 +558,7 @@ Sensor, core and table blocks
      - CORE_GUARD
      - [3:0] CAP
      - RO
-     - 0x0
+     - 0xF
      - Budget guard dispatch cap of core c.
    * - 0x0600 + 4 * e
      - WEIGHT
@@ -676,7 +677,7 @@ read every register of the page.
      - RATIO
      - [5:0] RATIO
      - RO
-     - 0x0
+     - 0x14
      - Ratio last requested by the partition's PI loop.
    * - 0x020
      - ENERGY_LO
