@@ -1,0 +1,79 @@
+// Core activity and event model
+
+class kpc_core_model;
+  int unsigned index;
+  int unsigned domain;
+
+  // Load
+  real activity = 0.3;         // 0 to 1
+  real evt_rate[NumEventsFixed];  // events per core clock at full activity
+  real i_dyn_max = 8.0;        // amperes at full activity, ratio 40, no limit
+  real i_leak = 0.5;           // amperes
+  real p_dyn_max = 8.0;        // watts at full activity, ratio 40, no limit
+  real p_leak = 0.5;           // watts
+
+  // Random load steps
+  bit          random_steps = 1'b0;
+  int unsigned step_min = 200;
+  int unsigned step_max = 2000;
+  longint unsigned next_step = 0;
+
+  // Events
+  bit  evt_en = 1'b1;
+  real acc[NumEventsFixed];
+  logic [NumEventsFixed-1:0][DeltaW-1:0] delta;
+  bit  strobe;
+  bit  garble = 1'b0;
+
+  // Effect of the block on this core in the current cycle
+  real speed;
+  real current_a;
+  real power_w;
+
+  function new(int unsigned index);
+    this.index = index;
+    this.domain = index / 4;
+    foreach (evt_rate[e]) evt_rate[e] = 0.05 + 0.1 * real'($urandom_range(0, 20)) / 20.0;
+    foreach (acc[e]) acc[e] = 0.0;
+    delta = '0;
+  endfunction
+
+  function void set_activity(real a);
+    activity = (a < 0.0) ? 0.0 : ((a > 1.0) ? 1.0 : a);
+  endfunction
+
+  // Draw a new activity at random times
+  function void random_load(longint unsigned cycle);
+    int unsigned pick;
+    if (!random_steps || cycle < next_step) return;
+    pick = $urandom_range(0, 9);
+    if (pick < 2) set_activity(0.02);
+    else if (pick < 5) set_activity(0.3 + 0.4 * real'($urandom_range(0, 100)) / 100.0);
+    else set_activity(1.0);
+    next_step = cycle + $urandom_range(step_min, step_max);
+  endfunction
+
+  // Advance one block cycle
+  function void step(longint unsigned cycle, int unsigned ratio, disp_t dispatch, level_t stretch,
+                     bit strobe_now);
+    real core_clocks;
+    random_load(cycle);
+    speed = (real'(dispatch) / 15.0) * (1.0 - 0.125 * real'(stretch));
+    core_clocks = real'(ratio) / 4.0 * (1.0 - 0.125 * real'(stretch));
+    foreach (acc[e]) acc[e] += evt_rate[e] * activity * core_clocks * real'(dispatch) / 15.0;
+    current_a = i_leak + i_dyn_max * activity * speed * real'(ratio) / 40.0;
+    power_w = p_leak + p_dyn_max * activity * speed * real'(ratio) / 40.0;
+    strobe = strobe_now && evt_en;
+    if (strobe) begin
+      foreach (acc[e]) begin
+        real whole = (acc[e] > 65535.0) ? 65535.0 : $floor(acc[e]);
+        delta[e] = DeltaW'(longint'(whole));
+        acc[e] = 0.0;
+      end
+    end else if (garble) begin
+      foreach (delta[e]) delta[e] = DeltaW'($urandom);
+      garble = 1'b0;
+    end
+    if (strobe) garble = 1'b1;
+  endfunction
+endclass
