@@ -140,10 +140,10 @@ A forced floor above the PI request is a raise like any other.
 Handshakes
 ----------
 
-A channel is idle, requesting or releasing. A handshake is launched from the
-idle phase only, and only when the channel's acknowledge input is low, which
-also keeps the four-phase order after a reset of the block alone. A channel
-that is idle with its acknowledge low is called free.
+A channel is settling, idle, requesting or releasing. A channel that is
+requesting or releasing is open. A handshake is launched from the idle phase
+only, and only when the channel's acknowledge input is low. A channel that is
+idle with its acknowledge low is called free.
 
 .. list-table::
    :header-rows: 1
@@ -167,6 +167,42 @@ that is idle with its acknowledge low is called free.
 
 Each domain launches at most one handshake per cycle. Launches need
 ``active_o`` and ``dvfs_en`` both high in the cycle of the decision.
+
+The regulator controller and the clock generator must follow the four-phase
+order as well. In particular, a request whose ``req`` falls before its
+acknowledge (which only a block reset can cause) must be abandoned without
+raising the acknowledge for it. The block cannot tell a late acknowledge of
+such a request from the acknowledge of its next request, because the
+interface carries no tag.
+
+The block also guards against a peer that finishes the dropped request
+anyway. After a block reset each channel settles before it becomes idle. The
+settle length is ``S = hs_timeout``, or 1 cycle when ``hs_timeout`` is 0, and
+``S`` is read in every cycle of the settle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Event
+   * - ``0``
+     - First cycle after reset. Both channels of every domain settle.
+   * - ``q``
+     - Cycle ``0``, or the first cycle after the last cycle with the
+       acknowledge high. An acknowledge seen high during the settle restarts
+       the count from the cycle after it falls.
+   * - ``q + S - 1``
+     - Last settle cycle. The acknowledge was low in every cycle from ``q``.
+   * - ``q + S``
+     - The channel is idle and can launch in this cycle.
+
+A late acknowledge is therefore waited out if it rises within the first
+``S`` cycles after reset. A peer that is slower than that is also slower than
+the handshake timeout, which the block reports as a fault in normal
+operation. A channel settles whatever ``dvfs_en`` is, and it settles only
+after a reset, never after a disable. A settling channel is not open, so it
+neither counts a handshake age nor holds ``active_o`` high.
 
 Decision rules
 --------------
@@ -274,8 +310,8 @@ the domain starts in phase ``VTOP`` and resynchronizes on the first enable.
      - Work
      - Leaves
    * - ``VTOP``
-     - Voltage to ``top`` (rule S1). A floor request waits, because the
-       clock ratio is unknown.
+     - Voltage to ``top`` (rule S1) once both channels have settled. A
+       floor request waits, because the clock ratio is unknown.
      - to ``FBOOT`` when that ``ack`` is seen
    * - ``FBOOT``
      - Clock to the boot ratio (rule S2), or to ``therm_floor`` under a floor
@@ -297,7 +333,7 @@ Enable and disable
 ``active_o`` rises in the cycle after ``dvfs_en`` is seen high. After
 ``dvfs_en`` is seen low, no domain launches a handshake, the open handshakes
 run to completion, and ``active_o`` falls in the cycle after the first cycle
-in which every channel of every domain is idle. Each domain keeps ``R``,
+in which no channel of any domain is open. Each domain keeps ``R``,
 ``Vc``, ``Q`` and its sync phase across the disable. ``Q`` keeps sampling
 ``ratio_valid_i`` while the sequencer is disabled.
 
@@ -351,13 +387,22 @@ Requests that meet
    * - Floor request during ``VTOP``
      - Waits for the top code to be acknowledged.
    * - Reset during a handshake
-     - ``req`` falls at once. After reset the domain waits for the acknowledge
-       to fall before any launch, and resynchronizes on the next enable.
+     - ``req`` falls at once. After reset each channel settles (see
+       Handshakes) before any launch, and the domain resynchronizes on the
+       next enable.
+   * - Late acknowledge of a request dropped by reset
+     - If it rises within the first ``S`` cycles after reset, the channel
+       settles until it has fallen and then stayed low for ``S`` cycles, and
+       the block's first request follows. A later acknowledge is taken for
+       the block's next request, which the peer requirement above rules out.
 
 Reset
 -----
 
 The block reset clears every request, returns every domain to ``VTOP`` with
 the reset values above and drops ``active_o``. During reset no request is
-raised. ``vr_req_o.code`` resets to 0 and ``cg_req_o.ratio`` to the boot
-ratio.
+raised. After reset every channel settles for at least ``S`` cycles with its
+acknowledge low before its first launch (see Handshakes). A domain enabled in
+the first cycle after reset, with both acknowledges low, decides its top-code
+launch in cycle ``S`` and raises ``req`` in cycle ``S + 1``.
+``vr_req_o.code`` resets to 0 and ``cg_req_o.ratio`` to the boot ratio.
