@@ -16,12 +16,12 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 \
 	--x-assign unique --x-initial unique -j $(JOBS) \
 	-CFLAGS "-O1 -march=x86-64" 
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-ref test-top test-models tb clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab test test-unit test-ref test-top test-models tb clean
 
 all: lint test elab
 
-## lint: Verilator -Wall and slang on the shipped build
-lint: lint-verilator lint-slang
+## lint: Verilator -Wall and slang on the shipped build, docutils on the documents
+lint: lint-verilator lint-slang lint-doc
 
 lint-verilator:
 	@echo "lint: verilator -Wall on $(TOP)"
@@ -34,6 +34,12 @@ SLANG_FLAGS := -Wextra -Werror -Wno-case-redundant-default -Wno-useless-cast
 lint-slang:
 	@echo "lint: slang on $(TOP)"
 	slang $(SLANG_FLAGS) -f $(RTL_F) --top $(TOP)
+
+lint-doc:
+	@echo "lint: docutils on doc/*.rst"
+	@for f in doc/*.rst; do \
+	  $(PYTHON) -m docutils --halt=warning --report=warning $$f /dev/null || exit 1; \
+	done
 
 ## elab: Yosys reads the whole design and checks structure
 elab:

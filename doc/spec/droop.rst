@@ -274,7 +274,7 @@ core but must never stop it. ``throttle_level``, ``wake_level`` and
 ``droop_disp`` are used as written, 0 included.
 
 Wake stagger
-^^^^^^^^^^^^
+~~~~~~~~~~~~
 
 A core leaves idle in the first cycle ``idle_i`` is 0 after a cycle in which
 it was 1. It then requests a wake turn in its domain in that cycle and in
@@ -292,7 +292,7 @@ that requests and is not granted is blocked in that cycle. A core is granted
 in its first cycle out of idle if its domain is free.
 
 Ramp
-^^^^
+~~~~
 
 At every clock edge the first matching row applies.
 
@@ -326,7 +326,7 @@ compared as in the hold timer, so a new value applies at once. The wake
 ramp counts from the grant cycle, which is the first unblocked cycle.
 
 Output
-^^^^^^
+~~~~~~
 
 ``dispatch_o[c]`` loads ``min(R', droop_lim_i[c])`` at every edge, with
 ``R'`` the next ramped value. It therefore never exceeds the droop limit of

@@ -376,7 +376,7 @@ Global block
      - [9:0] STATUS
      - W1C
      - 0x0
-     - Interrupt status, see `Interrupts`_.
+     - Interrupt status, see `Interrupt status bits`_.
    * - 0x074
      - IRQ_EN
      - [9:0] EN
@@ -699,8 +699,8 @@ the pair is consistent even if the counter advances in between or another
 page is read in between. A read of ENERGY_HI without a prior ENERGY_LO read
 returns the latch as last loaded (0 after reset).
 
-Interrupts
-----------
+Interrupt status bits
+---------------------
 
 IRQ_STATUS holds one bit per cause. The telemetry unit sets a bit in every
 cycle its cause is present. Writing 1 to a bit of IRQ_STATUS (in a byte whose
