@@ -39,7 +39,8 @@ module kpc_dvfs_fsm
   typedef enum logic [1:0] {
     HsIdle,
     HsReq,
-    HsRel
+    HsRel,
+    HsSettle
   } hs_e;
 
   typedef enum logic [1:0] {
@@ -78,6 +79,11 @@ module kpc_dvfs_fsm
   vcode_t need_locked;
   vcode_t need_target;
   vcode_t need_top;
+  age_t settle_last;
+  logic v_settled;
+  logic f_settled;
+  logic v_open;
+  logic f_open;
   logic v_free;
   logic f_free;
   logic peak_hold;
@@ -103,6 +109,14 @@ module kpc_dvfs_fsm
   assign need_target = need_code(vf_min_i[target], vf_guard_i);
   assign need_top = need_code(vf_min_i[TopRatio], vf_guard_i);
 
+  // Wait out a late acknowledge of a request dropped by reset. A peer slower
+  // than the handshake timeout is already reported as a fault.
+  assign settle_last = (hs_timeout_i == '0) ? '0 : hs_timeout_i - age_t'(1);
+  assign v_settled = !ack_i && (v_age_q >= settle_last);
+  assign f_settled = !lock_i && (f_age_q >= settle_last);
+
+  assign v_open = (v_hs_q == HsReq) || (v_hs_q == HsRel);
+  assign f_open = (f_hs_q == HsReq) || (f_hs_q == HsRel);
   assign v_free = (v_hs_q == HsIdle) && !ack_i;
   assign f_free = (f_hs_q == HsIdle) && !lock_i;
   assign peak_hold = peak_i || peak_acc_q || peak_last_q;
@@ -165,12 +179,17 @@ module kpc_dvfs_fsm
   // Run the voltage channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      v_hs_q   <= HsIdle;
+      v_hs_q   <= HsSettle;
       v_req_q  <= 1'b0;
       v_code_q <= '0;
       vcode_q  <= '1;
     end else begin
       case (v_hs_q)
+        HsSettle: begin
+          if (v_settled) begin
+            v_hs_q <= HsIdle;
+          end
+        end
         HsIdle: begin
           if (launch_v) begin
             v_hs_q   <= HsReq;
@@ -200,12 +219,17 @@ module kpc_dvfs_fsm
   // Run the clock channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f_hs_q <= HsIdle;
+      f_hs_q <= HsSettle;
       f_req_q <= 1'b0;
       f_ratio_q <= BootRatio;
       ratio_q <= BootRatio;
     end else begin
       case (f_hs_q)
+        HsSettle: begin
+          if (f_settled) begin
+            f_hs_q <= HsIdle;
+          end
+        end
         HsIdle: begin
           if (launch_f) begin
             f_hs_q <= HsReq;
@@ -281,18 +305,18 @@ module kpc_dvfs_fsm
     end
   end
 
-  // Count handshake age
+  // Count handshake age, or quiet acknowledge cycles while settling
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v_age_q <= '0;
       f_age_q <= '0;
     end else begin
-      if (v_hs_q == HsIdle) begin
+      if ((v_hs_q == HsIdle) || (v_hs_q == HsSettle && ack_i)) begin
         v_age_q <= '0;
       end else if (v_age_q != '1) begin
         v_age_q <= v_age_q + age_t'(1);
       end
-      if (f_hs_q == HsIdle) begin
+      if ((f_hs_q == HsIdle) || (f_hs_q == HsSettle && lock_i)) begin
         f_age_q <= '0;
       end else if (f_age_q != '1) begin
         f_age_q <= f_age_q + age_t'(1);
@@ -325,9 +349,8 @@ module kpc_dvfs_fsm
   assign state_o.vcode = vcode_q;
   assign held_o = held_q;
   assign timeout_o = (hs_timeout_i != '0) &&
-      (((v_hs_q != HsIdle) && (v_age_q >= hs_timeout_i)) ||
-       ((f_hs_q != HsIdle) && (f_age_q >= hs_timeout_i)));
-  assign idle_o = (v_hs_q == HsIdle) && (f_hs_q == HsIdle);
+      ((v_open && (v_age_q >= hs_timeout_i)) || (f_open && (f_age_q >= hs_timeout_i)));
+  assign idle_o = !v_open && !f_open;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -400,6 +423,35 @@ module kpc_dvfs_fsm
       rail_ok
   ) |-> rail_ok_both)
   else $error("kpc_dvfs_fsm: clock handshake started below the minimum of a ratio");
+
+  // Shadow count of quiet acknowledge cycles since reset
+  age_t v_quiet_q;
+  age_t f_quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_quiet_q <= '0;
+      f_quiet_q <= '0;
+    end else begin
+      v_quiet_q <= ack_i ? '0 : (v_quiet_q == '1) ? v_quiet_q : v_quiet_q + age_t'(1);
+      f_quiet_q <= lock_i ? '0 : (f_quiet_q == '1) ? f_quiet_q : f_quiet_q + age_t'(1);
+    end
+  end
+
+  // A channel leaves the settle only after a quiet acknowledge of the settle length
+  a_vr_settle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (v_hs_q == HsSettle) ##1 (v_hs_q != HsSettle)
+                   |-> $past(
+      !ack_i && (v_quiet_q >= settle_last)
+  ))
+  else $error("kpc_dvfs_fsm: voltage channel left the settle early");
+
+  a_cg_settle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (f_hs_q == HsSettle) ##1 (f_hs_q != HsSettle)
+                   |-> $past(
+      !lock_i && (f_quiet_q >= settle_last)
+  ))
+  else $error("kpc_dvfs_fsm: clock channel left the settle early");
 
   a_one_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_v && launch_f))

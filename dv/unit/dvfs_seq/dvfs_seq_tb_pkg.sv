@@ -22,10 +22,15 @@ package dvfs_seq_tb_pkg;
     bit ack;
     int phase;
     int count;
+    int min_rise;
     int max_rise;
     int max_fall;
     bit silent;
     int acks;
+    bit finish_dropped;
+    bit dropped;
+    bit late_fell;
+    int late_acks;
 
     function new(string name, int value, int max_rise, int max_fall);
       this.name = name;
@@ -37,32 +42,45 @@ package dvfs_seq_tb_pkg;
       phase = 0;
       silent = 0;
       acks = 0;
+      min_rise = 0;
+      finish_dropped = 0;
+      dropped = 0;
+      late_fell = 0;
+      late_acks = 0;
     endfunction
 
     // Advance one cycle with the request seen in this cycle
     function void step(bit req, int req_value);
+      late_fell = 0;
       case (phase)
         0: begin
           if (req) begin
             pend_value = req_value;
             pending = 1;
-            count = $urandom_range(max_rise, 0);
+            count = $urandom_range(max_rise, min_rise);
             phase = 1;
           end
         end
         1: begin
-          if (!req) begin
+          if (!req && !dropped) begin
             // A request dropped without ack comes from a block reset. The
-            // device may or may not have reached the new value.
-            if ($urandom_range(1, 0) == 1) value = pend_value;
-            pending = 0;
-            phase   = 0;
-          end else if (!silent) begin
+            // device either finishes and acknowledges it late, or abandons it
+            // having reached the new value or not.
+            if (finish_dropped) begin
+              dropped = 1;
+            end else begin
+              if ($urandom_range(1, 0) == 1) value = pend_value;
+              pending = 0;
+              phase   = 0;
+            end
+          end
+          if (phase == 1 && (req || dropped) && !silent) begin
             if (count == 0) begin
               ack = 1;
               value = pend_value;
               pending = 0;
               acks++;
+              if (dropped) late_acks++;
               phase = 2;
             end else begin
               count--;
@@ -73,21 +91,21 @@ package dvfs_seq_tb_pkg;
           if (!req) begin
             count = $urandom_range(max_fall, 0);
             phase = 3;
-            if (count == 0) begin
-              ack   = 0;
-              phase = 0;
-            end
+            if (count == 0) release_ack();
           end
         end
         default: begin
-          if (count == 0) begin
-            ack   = 0;
-            phase = 0;
-          end else begin
-            count--;
-          end
+          if (count == 0) release_ack();
+          else count--;
         end
       endcase
+    endfunction
+
+    function void release_ack();
+      ack = 0;
+      phase = 0;
+      late_fell = dropped;
+      dropped = 0;
     endfunction
   endclass
 
@@ -111,6 +129,10 @@ package dvfs_seq_tb_pkg;
     sync_e sync;
     bit rel_v;
     bit rel_f;
+    bit settle_v;
+    bit settle_f;
+    int quiet_v;
+    int quiet_f;
     int age_v;
     int age_f;
     bit open_v;
@@ -136,6 +158,10 @@ package dvfs_seq_tb_pkg;
       sync = SyncVtop;
       rel_v = 0;
       rel_f = 0;
+      settle_v = 1;
+      settle_f = 1;
+      quiet_v = 0;
+      quiet_f = 0;
       age_v = 0;
       age_f = 0;
       open_v = 0;
@@ -152,6 +178,11 @@ package dvfs_seq_tb_pkg;
       return (sum > 255) ? 255 : sum;
     endfunction
 
+    // Cycles with the acknowledge low that end the settle after reset
+    static function int settle_len(int hs_timeout);
+      return (hs_timeout == 0) ? 1 : hs_timeout;
+    endfunction
+
     function int target(dom_in_t in);
       if (in.floor_req) return in.therm_floor;
       if (in.warn && in.therm_ceil < pi_req) return in.therm_ceil;
@@ -164,7 +195,11 @@ package dvfs_seq_tb_pkg;
 
     // Advance the state over the clock edge that ends a cycle
     function void advance(bit req_v, int code_v, bit ack_v, bit req_f, int ratio_f, bit lock_f,
-                          bit ratio_valid, int pi_ratio, bit period, dom_in_t in);
+                          bit ratio_valid, int pi_ratio, bit period, dom_in_t in, int hs_timeout);
+      if (settle_v && !ack_v && quiet_v + 1 >= settle_len(hs_timeout)) settle_v = 0;
+      if (settle_f && !lock_f && quiet_f + 1 >= settle_len(hs_timeout)) settle_f = 0;
+      quiet_v = ack_v ? 0 : (quiet_v < AgeMax) ? quiet_v + 1 : AgeMax;
+      quiet_f = lock_f ? 0 : (quiet_f < AgeMax) ? quiet_f + 1 : AgeMax;
       if (sync == SyncVtop && req_v && ack_v) sync = SyncFboot;
       else if (sync == SyncFboot && req_f && lock_f) sync = SyncSettle;
       else if (sync == SyncSettle && req_v && ack_v) sync = SyncRun;
@@ -200,8 +235,8 @@ package dvfs_seq_tb_pkg;
     // Decide the launch of this cycle from the decision rules
     function void decide(bit launch_en, bit ack_v, bit lock_f, dom_in_t in, int vf_min[NumRatios],
                          int guard);
-      bit free_v = !open_v && !ack_v;
-      bit free_f = !open_f && !lock_f;
+      bit free_v = !settle_v && !open_v && !ack_v;
+      bit free_f = !settle_f && !open_f && !lock_f;
       int t = target(in);
       int need_r = need(vf_min[ratio], guard);
       int need_t = need(vf_min[t], guard);

@@ -6,10 +6,11 @@ out=${1:-$root/build/dvfs_seq}
 here=$root/dv/unit/dvfs_seq
 mkdir -p "$out"
 
-# Test name and seed, one run per line
+# Test name, seed and extra arguments, one run per line
 runs=(
   "storm 1" "storm 2" "storm 3"
-  "reset_mid_raise 4" "reset_mid_raise 5"
+  "reset_mid_raise 4" "reset_mid_raise 5" "reset_mid_raise 11 +HS_TIMEOUT=0"
+  "late_ack 12" "late_ack 13"
   "silent_floor 6" "silent_floor 7"
   "table_raise 8"
   "resync 9" "resync 10"
@@ -27,10 +28,10 @@ verilator --binary --timing --assert -Wno-fatal -j 4 -O2 \
 pass=0
 fail=0
 for entry in "${runs[@]}"; do
-  read -r name seed <<< "$entry"
+  read -r name seed extra <<< "$entry"
   log="$out/${name}_${seed}.log"
   echo "run: $name seed $seed"
-  "$out/Vtb_dvfs_seq" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" > "$log" 2>&1
+  "$out/Vtb_dvfs_seq" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" $extra > "$log" 2>&1
   rc=$?
   tail -n 4 "$log" | sed 's/^/  /'
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then

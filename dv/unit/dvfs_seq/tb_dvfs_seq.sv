@@ -92,6 +92,10 @@ module tb_dvfs_seq;
   bit prev_lock[ND];
   bit dirty[ND];
   int floor_age[ND];
+  int late_fall_v[ND];
+  int late_fall_f[ND];
+  int late_gaps;
+  int prev_hs_timeout;
   int launches_v;
   int launches_f;
   int floor_hits;
@@ -211,6 +215,38 @@ module tb_dvfs_seq;
     end
   endfunction
 
+  // Check a launch against a peer that finished a request dropped by reset
+  function automatic void check_after_late_ack(int d, bit rose_v, bit rose_f);
+    int settle = seq_ref::settle_len(hs_timeout);
+    if (rose_v && vr[d].dropped)
+      fail($sformatf("dom %0d voltage launch while the regulator finishes a dropped request", d));
+    if (rose_f && cg[d].dropped)
+      fail($sformatf("dom %0d clock launch while the clock generator finishes a dropped request", d
+           ));
+    if (rose_v && late_fall_v[d] >= 0) begin
+      late_gaps++;
+      if (cycle_count < late_fall_v[d] + settle + 1)
+        fail($sformatf(
+             "dom %0d voltage launch %0d cycles after the late ack fell, settle %0d",
+             d,
+             cycle_count - late_fall_v[d],
+             settle
+             ));
+      late_fall_v[d] = -1;
+    end
+    if (rose_f && late_fall_f[d] >= 0) begin
+      late_gaps++;
+      if (cycle_count < late_fall_f[d] + settle + 1)
+        fail($sformatf(
+             "dom %0d clock launch %0d cycles after the late lock fell, settle %0d",
+             d,
+             cycle_count - late_fall_f[d],
+             settle
+             ));
+      late_fall_f[d] = -1;
+    end
+  endfunction
+
   // Check cycle t, step the devices, drive cycle t
   function automatic void cycle_body();
     bit req_v[ND];
@@ -251,13 +287,15 @@ module tb_dvfs_seq;
           expect_eq(ratio_f[d], ref_m[d].exp_ratio, $sformatf("dom %0d launched ratio", d));
         if (rose_v) launches_v++;
         if (rose_f) launches_f++;
+        check_after_late_ack(d, rose_v, rose_f);
         if (prev_req_v[d] && !prev_ack[d] && (!req_v[d] || code_v[d] != prev_code_v[d]))
           fail($sformatf("dom %0d voltage request not held until ack", d));
         if (prev_req_f[d] && !prev_lock[d] && (!req_f[d] || ratio_f[d] != prev_ratio_f[d]))
           fail($sformatf("dom %0d clock request not held until lock", d));
         expect_eq(int'(dom_held[d]), int'(ref_m[d].exp_held), $sformatf("dom %0d held", d));
         ref_m[d].advance(prev_req_v[d], prev_code_v[d], prev_ack[d], prev_req_f[d], prev_ratio_f[d],
-                         prev_lock[d], prev_pi_valid, prev_pi_ratio[d], prev_period, prev_din[d]);
+                         prev_lock[d], prev_pi_valid, prev_pi_ratio[d], prev_period, prev_din[d],
+                         prev_hs_timeout);
       end
       active_exp = prev_en || (active_exp && prev_any_open);
       expect_eq(active, active_exp, "active_o");
@@ -284,6 +322,8 @@ module tb_dvfs_seq;
     for (int d = 0; d < ND; d++) begin
       vr[d].step(req_v[d], code_v[d]);
       cg[d].step(req_f[d], ratio_f[d]);
+      if (vr[d].late_fell) late_fall_v[d] = cycle_count;
+      if (cg[d].late_fell) late_fall_f[d] = cycle_count;
       if (dirty[d] && rail_safe(d)) dirty[d] = 0;
       checks++;
       if (!dirty[d] && !rail_safe(d))
@@ -340,6 +380,7 @@ module tb_dvfs_seq;
     prev_en = dvfs_en && rst_drive;
     prev_any_open = any_open;
     prev_period = tick.period;
+    prev_hs_timeout = hs_timeout;
     prev_pi_valid = pi_valid;
     for (int d = 0; d < ND; d++) begin
       prev_req_v[d] = prev_rst_low ? 1'b0 : req_v[d];
@@ -470,6 +511,55 @@ module tb_dvfs_seq;
     end
   endtask
 
+  // Peers finish the requests that a block reset drops and acknowledge them
+  // late, within the handshake timeout. DVFS is enabled again at once.
+  task automatic test_late_ack(int rounds);
+    int late_before = 0;
+    int late_after = 0;
+    for (int d = 0; d < ND; d++) late_before += vr[d].late_acks + cg[d].late_acks;
+    for (int i = 0; i < rounds; i++) begin
+      int victim = -1;
+      hs_timeout = $urandom_range(80, 30);
+      for (int d = 0; d < ND; d++) begin
+        vr[d].finish_dropped = 1;
+        cg[d].finish_dropped = 1;
+        vr[d].min_rise = hs_timeout / 2;
+        vr[d].max_rise = hs_timeout - 4;
+        cg[d].min_rise = hs_timeout / 2;
+        cg[d].max_rise = hs_timeout - 4;
+      end
+      // Lower or raise every domain, reset with a long remainder in flight
+      publish((i % 2 == 0) ? $urandom_range(12, 4) : $urandom_range(63, 40));
+      for (int n = 0; n < 5000 && victim < 0; n++) begin
+        run(1);
+        for (int d = 0; d < ND; d++)
+        if (victim < 0 && ((vr_req[d].req && vr[d].phase == 1 && vr[d].count >= 8) ||
+                           (cg_req[d].req && cg[d].phase == 1 && cg[d].count >= 8)))
+          victim = d;
+      end
+      if (victim < 0) fail("no open request found to drop");
+      $display("[%0d] reset with domain %0d voltage %0s, clock %0s, %0d and %0d cycles to the ack",
+               cycle_count, victim, vr_req[victim].req ? "open" : "idle",
+               cg_req[victim].req ? "open" : "idle", vr[victim].count, cg[victim].count);
+      block_reset($urandom_range(4, 1));
+      dvfs_en = 1;
+      settle_and_check($sformatf("late ack round %0d", i));
+    end
+    for (int d = 0; d < ND; d++) begin
+      late_after += vr[d].late_acks + cg[d].late_acks;
+      vr[d].finish_dropped = 0;
+      cg[d].finish_dropped = 0;
+      vr[d].min_rise = 0;
+      vr[d].max_rise = MaxRise;
+      cg[d].min_rise = 0;
+      cg[d].max_rise = MaxRise;
+    end
+    $display("[%0d] %0d late acknowledges, %0d first launches timed after one", cycle_count,
+             late_after - late_before, late_gaps);
+    if (late_after - late_before < rounds) fail("too few late acknowledges exercised");
+    if (late_gaps == 0) fail("no launch timed after a late acknowledge");
+  endtask
+
   task automatic test_silent_floor();
     din[0].therm_floor = 4;
     din[3].therm_floor = 4;
@@ -562,6 +652,9 @@ module tb_dvfs_seq;
     cycle_count = 0;
     guard = $urandom_range(8, 0);
     hs_timeout = $urandom_range(60, 16);
+    if ($value$plusargs("HS_TIMEOUT=%d", hs_timeout)) $display("hs_timeout %0d", hs_timeout);
+    prev_hs_timeout = hs_timeout;
+    late_gaps = 0;
     if (test_name == "silent_floor" || test_name == "table_raise") begin
       for (int r = 0; r < NumRatios; r++) vf_min[r] = 50 + 3 * r;
       if (test_name == "table_raise") guard = 4;
@@ -587,6 +680,8 @@ module tb_dvfs_seq;
       pi_ratio[d] = Boot;
       dirty[d] = 0;
       floor_age[d] = 0;
+      late_fall_v[d] = -1;
+      late_fall_f[d] = -1;
       prev_req_v[d] = 0;
       prev_req_f[d] = 0;
       prev_ack[d] = 0;
@@ -625,6 +720,11 @@ module tb_dvfs_seq;
         dvfs_en = 1;
         settle_and_check("first enable");
         test_table_raise();
+      end
+      "late_ack": begin
+        dvfs_en = 1;
+        settle_and_check("first enable");
+        test_late_ack(8);
       end
       "resync": test_resync();
       default:  fail($sformatf("unknown test %s", test_name));
