@@ -1,8 +1,8 @@
 // Single-port RAM wrapper
 
 module kpc_ram_sp #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 256,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 256,
     localparam int unsigned AddrW = (Depth > 1) ? unsigned'($clog2(Depth)) : 1
 ) (
     input  logic             clk_i,
@@ -17,16 +17,15 @@ module kpc_ram_sp #(
 
   if (Bits > 4096) begin : g_macro
 `ifdef KPC_ASAP7
-    // Map to the platform macro, single port, one-cycle read
+    // Map to the platform macro, single port, one-cycle read, no write mask
     if (Depth == 64 && Width == 256) begin : g_64x256
       fakeram7_64x256 u_macro (
-          .clk     (clk_i),
-          .ce_in   (req_i),
-          .we_in   (we_i),
-          .addr_in (addr_i),
-          .wd_in   (wdata_i),
-          .w_mask_in({Width{1'b1}}),
-          .rd_out  (rdata_o)
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
       );
     end else begin : g_unsupported
       $error("kpc_ram_sp: no macro for this shape");
