@@ -1,0 +1,36 @@
+# Kaimai-PCC synthesis on ASAP7
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = kpc_top
+export DESIGN_NICKNAME = kpc
+
+# Locate the sources
+KPC_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+KPC_RTL_DIR ?= $(abspath $(KPC_SYN_DIR)/../rtl)
+
+# Read the file list, whose entries are relative to the repository root
+export VERILOG_FILES = $(patsubst rtl/%,$(KPC_RTL_DIR)/%,$(filter %.sv %.v,$(shell cat $(KPC_RTL_DIR)/kpc.f)))
+export SDC_FILE      = $(KPC_SYN_DIR)/constraints.sdc
+
+# Front end and synthesis
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_DEFINES    = -D KPC_ASAP7
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# Keep each unit a module of its own, down to the droop front end, so that
+# the timing report can name the unit of every cell and path
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 100
+
+# Sustained-current ring macro
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,0 +1,29 @@
+# Kaimai-PCC timing constraints
+
+current_design kpc_top
+
+# Clock, in picoseconds
+set clk_period 2500
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays, a fifth of the period spent outside the block
+set in_max  [expr {0.2 * $clk_period}]
+set in_min  50
+set out_max [expr {0.2 * $clk_period}]
+set out_min 0
+
+set_input_delay -clock clk -max $in_max [all_inputs -no_clocks]
+set_input_delay -clock clk -min $in_min [all_inputs -no_clocks]
+set_output_delay -clock clk -max $out_max [all_outputs]
+set_output_delay -clock clk -min $out_min [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2.0 [all_outputs]
+
+# Reset input
+# The external reset is asynchronous to clk and only reaches the reset synchronizer,
+# which asserts it at once and releases it two clock edges later. No timed path
+# starts at the pin, so it is cut here. The synchronized reset is timed as usual.
+set_false_path -from [get_ports rst_ni]
