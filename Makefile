@@ -16,7 +16,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 \
 	--x-assign unique --x-initial unique -j $(JOBS) \
 	-CFLAGS "-O1 -march=x86-64" 
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth test test-unit test-ref test-top test-models tb clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal test test-unit test-ref test-top test-models tb clean
 
 all: lint test elab
 
@@ -72,6 +72,11 @@ test-top: $(TB_BIN)
 test-models:
 	$(PYTHON) dv/scripts/est_numpy.py $(BUILD)/top/pwr_est_trace_1.txt
 	$(PYTHON) dv/scripts/pi_scipy.py $(BUILD)/top/pwr_pi_scipy_1.txt
+
+## formal: SymbiYosys proofs at reduced sizes, then the same properties as SVA in Verilator
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
+	bash dv/formal/sim/run.sh $(BUILD)/formal/sim
 
 ## synth: full-size synthesis with the OpenROAD flow on ASAP7, timed at the slow corner
 synth:

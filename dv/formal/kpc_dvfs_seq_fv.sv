@@ -1,0 +1,353 @@
+// Sequencer ordering proof harness
+
+module kpc_dvfs_seq_fv
+  import kpc_pkg::*;
+#(
+    parameter int unsigned NumDom = 1
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   period_i,
+    input logic                   dvfs_en_i,
+    input vcode_t                 vf_guard_i,
+    input logic      [      15:0] hs_timeout_i,
+    input vf_table_t              vf_min_i,
+    input ratio_t    [NumDom-1:0] therm_ceil_i,
+    input ratio_t    [NumDom-1:0] therm_floor_i,
+    input logic                   ratio_valid_i,
+    input ratio_t    [NumDom-1:0] dom_ratio_i,
+    input logic      [NumDom-1:0] dom_warn_i,
+    input logic      [NumDom-1:0] dom_floor_i,
+    input logic      [NumDom-1:0] dom_stretch_i,
+    input logic      [NumDom-1:0] peak_thr_i,
+    input logic      [NumDom-1:0] ack_i,
+    input logic      [NumDom-1:0] lock_i
+);
+
+  localparam kpc_cfg_t Cfg = '{
+      NumCores: 4 * NumDom,
+      NumDomains: NumDom,
+      CoresPerDomain: 4,
+      NumParts: 1,
+      NumEvents: 16,
+      NumTaps: 63,
+      NumSensors: 1,
+      BootRatio: 20,
+      WindowCycles: 400,
+      PeriodWindows: 100,
+      BucketWindows: 1000,
+      DispatchReset: 15,
+      RingDepth: 64
+  };
+
+  tick_t                   tick;
+  glob_regs_t              glob;
+  dom_regs_t  [NumDom-1:0] dom;
+  vr_rsp_t    [NumDom-1:0] vr_rsp;
+  cg_rsp_t    [NumDom-1:0] cg_rsp;
+  vr_req_t    [NumDom-1:0] vr_req;
+  cg_req_t    [NumDom-1:0] cg_req;
+  dom_state_t [NumDom-1:0] dom_state;
+  logic       [NumDom-1:0] dom_held;
+  logic       [NumDom-1:0] timeout;
+  logic                    active;
+
+  // Build the table, reduced to the ratios of the set when it is enabled
+  localparam int unsigned SetSize = 5;
+  localparam ratio_t [SetSize-1:0] RatioSet = '{6'd63, 6'd21, 6'd20, 6'd19, 6'd0};
+
+  vf_table_t vf_table;
+
+  function automatic logic in_set(input ratio_t ratio);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned k = 0; k < SetSize; k++) begin
+      if (ratio == RatioSet[k]) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+`ifdef KPC_FV_RATIO_SET
+    vf_table = '0;
+    for (int unsigned k = 0; k < SetSize; k++) begin
+      vf_table[RatioSet[k]] = vf_min_i[RatioSet[k]];
+    end
+`else
+    vf_table = vf_min_i;
+`endif
+  end
+
+  // Build the register views, unread fields at zero
+  always_comb begin
+    tick = '0;
+    tick.period = period_i;
+    glob = '0;
+    glob.dvfs_en = dvfs_en_i;
+    glob.vf_guard = vf_guard_i;
+    glob.hs_timeout = hs_timeout_i;
+    for (int unsigned d = 0; d < NumDom; d++) begin
+      dom[d] = '0;
+      dom[d].therm_ceil = therm_ceil_i[d];
+      dom[d].therm_floor = therm_floor_i[d];
+      vr_rsp[d].ack = ack_i[d];
+      cg_rsp[d].lock = lock_i[d];
+    end
+  end
+
+  kpc_dvfs_seq #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tick_i       (tick),
+      .glob_i       (glob),
+      .dom_i        (dom),
+      .vf_min_i     (vf_table),
+      .ratio_valid_i(ratio_valid_i),
+      .dom_ratio_i  (dom_ratio_i),
+      .dom_warn_i   (dom_warn_i),
+      .dom_floor_i  (dom_floor_i),
+      .dom_stretch_i(dom_stretch_i),
+      .peak_thr_i   (peak_thr_i),
+      .vr_rsp_i     (vr_rsp),
+      .cg_rsp_i     (cg_rsp),
+      .vr_req_o     (vr_req),
+      .cg_req_o     (cg_req),
+      .dom_state_o  (dom_state),
+      .dom_held_o   (dom_held),
+      .timeout_o    (timeout),
+      .active_o     (active)
+  );
+
+  // Required code as the specification defines it
+  function automatic vcode_t need(input vcode_t table_min, input vcode_t guard);
+    logic [VcodeW:0] sum;
+    sum = {1'b0, table_min} + {1'b0, guard};
+    return sum[VcodeW] ? '1 : sum[VcodeW-1:0];
+  endfunction
+
+  // Track the previous cycle
+  logic                   first_q = 1'b1;
+  logic                   rst_n_q;
+  vf_table_t              vf_min_q = '0;
+  vcode_t                 vf_guard_q;
+  logic                   table_kept_q;
+  logic      [NumDom-1:0] ack_q;
+  logic      [NumDom-1:0] lock_q;
+  vr_req_t   [NumDom-1:0] vr_req_q;
+  cg_req_t   [NumDom-1:0] cg_req_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q    <= 1'b0;
+    rst_n_q    <= rst_ni;
+    vf_min_q   <= vf_table;
+    vf_guard_q <= vf_guard_i;
+    ack_q      <= ack_i;
+    lock_q     <= lock_i;
+    vr_req_q   <= vr_req;
+    cg_req_q   <= cg_req;
+    if (!rst_ni) begin
+      table_kept_q <= 1'b1;
+    end else if (vf_table != vf_min_q) begin
+      table_kept_q <= 1'b0;
+    end
+  end
+
+  // Track the rail and the clock from the acknowledges alone. A reset of the
+  // block forgets both, because an open handshake may still complete.
+  logic   [NumDom-1:0] rail_known_q;
+  vcode_t [NumDom-1:0] rail_q;
+  logic   [NumDom-1:0] clock_known_q;
+  ratio_t [NumDom-1:0] clock_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned d = 0; d < NumDom; d++) begin
+      if (!rst_ni) begin
+        rail_known_q[d]  <= 1'b0;
+        clock_known_q[d] <= 1'b0;
+      end else begin
+        if (vr_req[d].req && ack_i[d]) begin
+          rail_known_q[d] <= 1'b1;
+          rail_q[d] <= vr_req[d].code;
+        end
+        if (cg_req[d].req && lock_i[d]) begin
+          clock_known_q[d] <= 1'b1;
+          clock_q[d] <= cg_req[d].ratio;
+        end
+      end
+    end
+  end
+
+  // Constrain reset, table, guardband and the four-phase responders
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+`ifdef KPC_FV_RATIO_SET
+    for (int unsigned k = 0; k < SetSize - 1; k++) begin
+      assume (vf_table[RatioSet[k]] <= vf_table[RatioSet[k+1]]);
+    end
+    for (int unsigned d = 0; d < NumDom; d++) begin
+      assume (in_set(dom_ratio_i[d]) && in_set(therm_ceil_i[d]) && in_set(therm_floor_i[d]));
+    end
+`else
+    for (int unsigned r = 0; r < NumRatios - 1; r++) begin
+      assume (vf_table[r] <= vf_table[r+1]);
+    end
+`endif
+    if (active && !first_q) begin
+      assume (vf_table == vf_min_q);
+      assume (vf_guard_i == vf_guard_q);
+    end
+    for (int unsigned d = 0; d < NumDom; d++) begin
+      if (!first_q) begin
+        if (ack_i[d] && !ack_q[d]) assume (vr_req[d].req);
+        if (!ack_i[d] && ack_q[d]) assume (!vr_req[d].req);
+        if (lock_i[d] && !lock_q[d]) assume (cg_req[d].req);
+        if (!lock_i[d] && lock_q[d]) assume (!cg_req[d].req);
+      end
+    end
+  end
+
+  // Check ordering and the handshakes per domain
+  vcode_t [NumDom-1:0] rail_low;
+
+  for (genvar d = 0; d < NumDom; d++) begin : g_check
+    // Take the lowest rail possible now, an open request may be moving it
+    assign rail_low[d] = (vr_req[d].req && vr_req[d].code < rail_q[d]) ? vr_req[d].code : rail_q[d];
+
+    always_comb begin
+      if (!rst_ni) begin
+        a_no_req_in_reset : assert (!vr_req[d].req && !cg_req[d].req);
+      end
+
+      // Stay enabled while a request is open
+      if (vr_req[d].req || cg_req[d].req) begin
+        a_req_while_active : assert (active);
+      end
+
+      if (!first_q && rst_n_q && rst_ni) begin
+        // Hold each request stable until its acknowledge
+        if (vr_req_q[d].req && !ack_q[d]) begin
+          a_vr_held : assert (vr_req[d].req && vr_req[d].code == vr_req_q[d].code);
+        end
+        if (cg_req_q[d].req && !lock_q[d]) begin
+          a_cg_held : assert (cg_req[d].req && cg_req[d].ratio == cg_req_q[d].ratio);
+        end
+
+        // Drop after the acknowledge, raise again only after its release
+        if (vr_req_q[d].req && ack_q[d]) begin
+          a_vr_drop : assert (!vr_req[d].req);
+        end
+        if (cg_req_q[d].req && lock_q[d]) begin
+          a_cg_drop : assert (!cg_req[d].req);
+        end
+        if (!vr_req_q[d].req && vr_req[d].req) begin
+          a_vr_launch_free : assert (!ack_q[d] && active);
+        end
+        if (!cg_req_q[d].req && cg_req[d].req) begin
+          a_cg_launch_free : assert (!lock_q[d] && active);
+        end
+
+        // Raise the clock only onto an acknowledged rail of need plus guard
+        if (!cg_req_q[d].req && cg_req[d].req && clock_known_q[d] &&
+            cg_req[d].ratio > clock_q[d]) begin
+          a_raise_after_voltage :
+          assert (rail_known_q[d] && rail_low[d] >= need(vf_min_q[cg_req[d].ratio], vf_guard_q));
+        end
+`ifdef KPC_FV_KNOWN
+        // Start a clock of unknown ratio only on a rail above the table minimum
+        if (!cg_req_q[d].req && cg_req[d].req && !clock_known_q[d]) begin
+          a_resync_clock_on_rail :
+          assert (rail_known_q[d] && rail_low[d] >= vf_min_q[cg_req[d].ratio]);
+        end
+`endif
+      end
+
+      // Request no code below the minimum of a ratio the clock may run at
+      if (vr_req[d].req && clock_known_q[d]) begin
+        a_code_locked : assert (vr_req[d].code >= vf_table[clock_q[d]]);
+      end
+      if (vr_req[d].req && cg_req[d].req) begin
+        a_code_next : assert (vr_req[d].code >= vf_table[cg_req[d].ratio]);
+      end
+
+      // Keep the rail above the clock while the table has not moved
+      if (rst_ni && table_kept_q && vf_table == vf_min_q && rail_known_q[d]) begin
+        if (clock_known_q[d]) begin
+          a_rail_locked : assert (rail_low[d] >= vf_table[clock_q[d]]);
+        end else begin
+          a_rail_unknown_clock : assert (rail_low[d] >= vf_table[NumRatios-1]);
+        end
+        if (cg_req[d].req) begin
+          a_rail_next : assert (rail_low[d] >= vf_table[cg_req[d].ratio]);
+        end
+      end
+
+      // Report what the acknowledges set
+      if (rst_ni && rail_known_q[d]) begin
+        a_state_vcode : assert (dom_state[d].vcode == rail_q[d]);
+      end
+      if (rst_ni && clock_known_q[d]) begin
+        a_state_ratio : assert (dom_state[d].ratio == clock_q[d]);
+      end
+      if (rst_ni) begin
+        a_state_busy : assert (dom_state[d].f_busy == cg_req[d].req);
+        a_state_next :
+        assert (dom_state[d].ratio_next == (cg_req[d].req ? cg_req[d].ratio : dom_state[d].ratio));
+      end
+    end
+  end
+
+  // Reach a raise, a voltage step down and a floor beside an open voltage step
+  always_comb begin
+    if (!first_q && rst_n_q && rst_ni) begin
+      c_raise :
+      cover (!cg_req_q[0].req && cg_req[0].req && clock_known_q[0] && cg_req[0].ratio > clock_q[0]);
+      c_volt_down :
+      cover (!vr_req_q[0].req && vr_req[0].req && clock_known_q[0] && vr_req[0].code < rail_q[0]);
+      c_floor_beside_volt : cover (!cg_req_q[0].req && cg_req[0].req && vr_req[0].req);
+    end
+  end
+
+  // Relate the sequencer state to the acknowledges. These white-box invariants
+  // are proved like every other assertion and make the properties above
+  // inductive.
+  localparam logic [1:0] HsReq = 2'd1;
+  localparam logic [1:0] HsRel = 2'd2;
+  localparam logic [1:0] SyncVtop = 2'd0;
+  localparam logic [1:0] SyncFboot = 2'd1;
+  localparam logic [1:0] SyncSettle = 2'd2;
+
+  for (genvar d = 0; d < NumDom; d++) begin : g_inv
+    logic [1:0] v_hs;
+    logic [1:0] f_hs;
+    logic [1:0] sync;
+
+    assign v_hs = 2'(u_dut.g_dom[d].u_fsm.v_hs_q);
+    assign f_hs = 2'(u_dut.g_dom[d].u_fsm.f_hs_q);
+    assign sync = 2'(u_dut.g_dom[d].u_fsm.sync_q);
+
+    always_comb begin
+      if (rst_ni && !first_q) begin
+        i_vr_req_phase : assert (vr_req[d].req == (v_hs == HsReq));
+        i_cg_req_phase : assert (cg_req[d].req == (f_hs == HsReq));
+        i_open_active :
+        assert (!(v_hs inside {HsReq, HsRel}) && !(f_hs inside {HsReq, HsRel}) || active);
+        i_rail_vtop : assert (rail_known_q[d] == (sync != SyncVtop));
+        i_clock_sync : assert (clock_known_q[d] == (sync != SyncVtop && sync != SyncFboot));
+        if (sync == SyncVtop && vr_req[d].req) begin
+          i_vtop_code : assert (vr_req[d].code >= vf_table[NumRatios-1]);
+        end
+        if (sync == SyncVtop) begin
+          i_vtop_no_clock : assert (!(f_hs inside {HsReq, HsRel}));
+        end
+        if (sync == SyncFboot) begin
+          i_fboot_no_volt : assert (!vr_req[d].req);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Run every proof and fail on any result but a pass
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=${1:-$root/build/formal}
+limit=${FORMAL_TIMEOUT:-540}
+jobs=${FORMAL_JOBS:-3}
+here=$root/dv/formal
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+# Proof file and task, longest first so that the parallel runs finish together
+runs=(
+  "kpc_alloc prove"
+  "kpc_dvfs_seq prove2"
+  "kpc_dvfs_seq prove"
+  "kpc_alloc_dom prove"
+  "kpc_dvfs_seq known"
+  "kpc_dvfs_seq cover"
+  "kpc_droop_resp level"
+  "kpc_droop_resp action"
+  "kpc_droop_resp cover"
+  "kpc_alloc_dom cover"
+)
+
+# Run one task and leave its result and run time in a file
+run_one() {
+  local proof=$1 task=$2
+  local dir=$out/${proof}_${task}
+  local start result took
+  start=$(date +%s)
+  echo "formal: start $proof $task"
+  timeout "$limit" sby -f -d "$dir" "$here/$proof.sby" "$task" >"$out/${proof}_${task}.log" 2>&1
+  local code=$?
+  took=$(($(date +%s) - start))
+  result=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo ERROR)
+  if [ $code -eq 124 ]; then
+    result=TIMEOUT
+  fi
+  echo "$result $took" >"$out/${proof}_${task}.result"
+  echo "formal: $proof $task $result in ${took}s"
+}
+
+cd "$here" || exit 1
+rm -f "$out"/*.result
+running=0
+for entry in "${runs[@]}"; do
+  read -r proof task <<<"$entry"
+  run_one "$proof" "$task" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+status=0
+echo "formal: summary"
+for entry in "${runs[@]}"; do
+  read -r proof task <<<"$entry"
+  read -r result took <"$out/${proof}_${task}.result" 2>/dev/null || { result=ERROR; took=0; }
+  printf '  %-16s %-8s %-8s %5ss\n' "$proof" "$task" "$result" "$took"
+  if [ "$result" != "PASS" ]; then
+    status=1
+    grep -h "failed assertion\|unreached cover" "$out/${proof}_${task}.log" | sed 's/^/    /' | head -n 3
+  fi
+done
+
+if [ $status -eq 0 ]; then
+  echo "TEST PASSED"
+else
+  echo "TEST FAILED"
+fi
+exit $status

@@ -1,0 +1,247 @@
+// Allocator conservation properties in simulation
+
+module tb_kpc_alloc_sva;
+  import kpc_pkg::*;
+
+  localparam int unsigned NumPart = 2;
+  localparam int unsigned NumCore = 2;
+  localparam int unsigned NumAllocs = 300;
+  localparam int unsigned BoundCycles = 2000;
+
+  localparam kpc_cfg_t Cfg = '{
+      NumCores: NumCore,
+      NumDomains: 1,
+      CoresPerDomain: NumCore,
+      NumParts: NumPart,
+      NumEvents: 16,
+      NumTaps: 63,
+      NumSensors: 1,
+      BootRatio: 20,
+      WindowCycles: 400,
+      PeriodWindows: 100,
+      BucketWindows: 1000,
+      DispatchReset: 15,
+      RingDepth: 64
+  };
+
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  tick_t                    tick = '0;
+  glob_regs_t               glob = '0;
+  part_regs_t [NumPart-1:0] part = '0;
+  part_idx_t  [NumCore-1:0] core_map = '0;
+  pwr_t                     plat_limit = '0;
+  logic                     avg_valid = 1'b0;
+  pwr_core_t  [NumCore-1:0] core_avg = '0;
+  pwr_t       [        0:0] dom_cap = '0;
+  logic                     busy;
+  logic                     done;
+  pwr_t       [NumPart-1:0] part_budget;
+  pwr_core_t  [NumCore-1:0] core_budget;
+  logic                     socket_oversub;
+  logic       [        0:0] dom_oversub;
+  logic                     map_error;
+
+  always #5 clk = ~clk;
+
+  kpc_alloc #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .tick_i          (tick),
+      .glob_i          (glob),
+      .part_i          (part),
+      .core_map_i      (core_map),
+      .plat_pwr_limit_i(plat_limit),
+      .avg_valid_i     (avg_valid),
+      .core_avg_i      (core_avg),
+      .dom_cap_i       (dom_cap),
+      .busy_o          (busy),
+      .done_o          (done),
+      .part_budget_o   (part_budget),
+      .core_budget_o   (core_budget),
+      .socket_oversub_o(socket_oversub),
+      .dom_oversub_o   (dom_oversub),
+      .map_error_o     (map_error)
+  );
+
+  // Record the limit and the cap of the running allocation
+  logic start_q = 1'b0;
+  pwr_t plat_q = '0;
+  pwr_t limit_q = '0;
+  pwr_t cap_q = '0;
+  logic ran_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    start_q <= tick.period && glob.cap_en && rst_n;
+    if (!rst_n) begin
+      ran_q <= 1'b0;
+    end else begin
+      if (tick.period && glob.cap_en) plat_q <= plat_limit;
+      if (start_q) begin
+        ran_q   <= 1'b1;
+        limit_q <= (glob.socket_limit < plat_q) ? glob.socket_limit : plat_q;
+        cap_q   <= dom_cap[0];
+      end
+    end
+  end
+
+  // Sum the published budgets
+  logic [PwrW+1:0] socket_sum;
+  logic [NumPart-1:0][PwrW+1:0] part_sum;
+  logic [PwrW+1:0] dom_sum;
+  logic stray;
+
+  always_comb begin
+    socket_sum = '0;
+    part_sum   = '0;
+    dom_sum    = '0;
+    stray      = 1'b0;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      socket_sum = socket_sum + (PwrW + 2)'(part_budget[p]);
+    end
+    for (int unsigned c = 0; c < NumCore; c++) begin
+      dom_sum = dom_sum + (PwrW + 2)'(core_budget[c]);
+      if (int'(core_map[c]) < NumPart && int'(core_map[c]) < int'(glob.parts_in_use)) begin
+        part_sum[core_map[c]] = part_sum[core_map[c]] + (PwrW + 2)'(core_budget[c]);
+      end else if (core_budget[c] != '0) begin
+        stray = 1'b1;
+      end
+    end
+  end
+
+  // Conservation properties, the same as the proof
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> ran_q);
+
+  a_socket_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> socket_sum <= (PwrW + 2)'(limit_q));
+
+  a_dom_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> dom_sum <= (PwrW + 2)'(cap_q));
+
+  a_unmapped_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !stray);
+
+  for (genvar p = 0; p < NumPart; p++) begin : g_part
+    a_part_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done |-> part_sum[p] <= (PwrW + 2)'(part_budget[p]));
+  end
+
+  // Count property hits and failures
+  int unsigned errors = 0;
+  int unsigned dones = 0;
+  int unsigned longest = 0;
+  int unsigned run_cycles = 0;
+
+  a_done_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> run_cycles <= BoundCycles);
+
+  always @(posedge clk) begin
+    if (rst_n && done) begin
+      dones++;
+      if (run_cycles > longest) longest = run_cycles;
+      if (socket_sum > (PwrW + 2)'(limit_q) || dom_sum > (PwrW + 2)'(cap_q) || stray) errors++;
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        if (part_sum[p] > (PwrW + 2)'(part_budget[p])) errors++;
+      end
+    end
+    run_cycles = start_q ? 1 : run_cycles + 1;
+  end
+
+  // Draw a power value, often small, sometimes near full scale
+  function automatic pwr_t draw_pwr(input int unsigned scale);
+    case ($urandom_range(
+        3
+    ))
+      0: return pwr_t'($urandom_range(scale));
+      1: return pwr_t'($urandom_range(64));
+      2: return pwr_t'($urandom) & pwr_t'(24'hff_ffff);
+      default: return pwr_t'($urandom_range(scale * 4));
+    endcase
+  endfunction
+
+  // Load new active copies on the edge after the strobe
+  task automatic strobe_and_load();
+    tick.period <= 1'b1;
+    plat_limit  <= draw_pwr(40000);
+    @(posedge clk);
+    tick.period <= 1'b0;
+    glob.cap_en <= ($urandom_range(9) != 0);
+    glob.policy <= policy_e'($urandom_range(3));
+    glob.parts_in_use <= 4'($urandom_range(3));
+    glob.socket_limit <= draw_pwr(40000);
+    glob.headroom <= 8'($urandom);
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      part[p].demand <= draw_pwr(30000);
+      part[p].weight <= ($urandom_range(4) == 0) ? 8'd0 : 8'($urandom);
+      part[p].guarantee <= draw_pwr(20000);
+      part[p].cap <= draw_pwr(30000);
+      part[p].rank <= part_idx_t'($urandom_range(2));
+    end
+    for (int unsigned c = 0; c < NumCore; c++) begin
+      // Map only to partitions that exist, as a 3-bit map always does at full size
+      core_map[c] <= part_idx_t'($urandom_range(NumPart - 1));
+    end
+    dom_cap[0] <= draw_pwr(30000);
+  endtask
+
+  initial begin
+    int unsigned cycles;
+    glob.cap_en = 1'b1;
+    glob.parts_in_use = 4'd2;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    for (int unsigned n = 0; n < NumAllocs; n++) begin
+      strobe_and_load();
+      // Deliver the averages at a random point of the allocation
+      fork
+        begin
+          repeat ($urandom_range(700)) @(posedge clk);
+          for (int unsigned c = 0; c < NumCore; c++) begin
+            core_avg[c] <= ($urandom_range(3) == 0) ? pwr_core_t'($urandom) :
+                pwr_core_t'($urandom_range(20000));
+          end
+          avg_valid <= 1'b1;
+          @(posedge clk);
+          avg_valid <= 1'b0;
+        end
+      join
+      cycles = 0;
+      while ((busy || start_q) && cycles < 4000) begin
+        @(posedge clk);
+        cycles++;
+      end
+      repeat ($urandom_range(5)) @(posedge clk);
+      if (n % 50 == 49) begin
+        $display("[%0t] %0d allocations, %0d published, longest %0d cycles", $time, n + 1, dones,
+                 longest);
+      end
+      // Reset in the middle of an allocation now and then
+      if (n % 17 == 16) begin
+        strobe_and_load();
+        repeat ($urandom_range(300)) @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+        $display("[%0t] reset during an allocation", $time);
+      end
+    end
+
+    repeat (5) @(posedge clk);
+    if (errors != 0 || dones < NumAllocs / 2) begin
+      $display("conservation errors %0d, publications %0d", errors, dones);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    $display("%0d publications checked, longest allocation %0d cycles", dones, longest);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
