@@ -41,4 +41,6 @@
 `KPC_TEST(pwr_seq_targets)
 `KPC_TEST(pwr_pi_scipy)
 `KPC_TEST(pwr_est_trace)
+`KPC_TEST(pwr_est_latency)
+`KPC_TEST(slow_sustained)
 `endif
