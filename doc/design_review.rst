@@ -38,8 +38,8 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - The cap is set once per bucket from the ring's headroom at the
        domain voltage and clamped between the management minimum and
        maximum.
-     - ``dv/unit/cur_lim`` (caps per bucket, clamps, restart on a window
-       change). No top-level test drives the sustained limit yet.
+     - ``slow_sustained`` (cap against the model every cycle, clamps, ring
+       restarts), ``dv/unit/cur_lim``
    * - DR-3
      - High
      - PROCHOT or trip during an open voltage raise with a regulator that

@@ -107,6 +107,8 @@ reset timebase unless the test says otherwise.
 | Settling after a workload step | within 2% in 20 periods, overshoot under 5% | 5 periods, 1.02% (step down); 3 periods, 0.99% (step up) | `make test-top` (`pwr_loop_settle`, `pwr_loop_settle_up`) |
 | PI loop against the SciPy simulation | within 1% | 0.52% of the limit worst | `make test` (`pwr_pi_scipy`, `dv/scripts/pi_scipy.py`) |
 | Estimation against the NumPy model | below 0.5% of full scale | 0.0037% of full scale worst, table corners included | `make test` (`pwr_est_trace`, `dv/scripts/est_numpy.py`) |
+| Estimates after simultaneous strobes of all 32 cores | within 140 cycles | 136 cycles worst, no overrun at one strobe per 160 cycles | `make test-top` (`pwr_est_latency`) |
+| Sustained limit budget cap | set once per bucket from the ring headroom, clamped | exact against the model every cycle, 109 buckets, 4 ring restarts | `make test-top` (`slow_sustained`) |
 | Peak current | never over the peak limit two windows in a row | never, 176 single over-limit domain windows | `make test-top` (`slow_peak_current`) |
 | Peak throttle | within one window plus 4 cycles | throttle in the violating window itself | `make test-top` (`slow_peak_current`) |
 | Thermal trip to the floor ratio | within one control period (40,000 cycles) | 104 to 109 cycles | `make test-top` (`slow_thermal_trip`) |
@@ -122,10 +124,6 @@ missed target or a weakness found by a test, a probe or reasoning.
 - Coverage (90% lines and branches) and the 30-fault mutant table are not
   built yet, and `make formal` and `make synth` do not run in CI.
 - `make pnr` (layout at reduced sizes) is not built yet.
-- The 140-cycle bound for 32 simultaneous estimates is met in the designer's
-  own run (136 cycles) but no committed test measures it.
-- The sustained current limit and its budget caps are tested only in the unit
-  testbench of the current limiter, not at the top level.
 - Under sustained load the socket current can exceed the platform current
   limit in two consecutive windows, because the socket throttle lands 198
   cycles after the violating window ends, after the next window's estimates
