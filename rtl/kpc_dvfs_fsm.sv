@@ -87,6 +87,7 @@ module kpc_dvfs_fsm
   logic v_free;
   logic f_free;
   logic peak_hold;
+  logic rail_top_ok;
   logic raise_ok;
   logic launch_v;
   logic launch_f;
@@ -120,6 +121,7 @@ module kpc_dvfs_fsm
   assign v_free = (v_hs_q == HsIdle) && !ack_i;
   assign f_free = (f_hs_q == HsIdle) && !lock_i;
   assign peak_hold = peak_i || peak_acc_q || peak_last_q;
+  assign rail_top_ok = vcode_q >= need_top;
   assign raise_ok = (target > ratio_q) && !peak_hold;
 
   // Decide the next launch
@@ -133,8 +135,8 @@ module kpc_dvfs_fsm
       // Lower the clock to the floor beside an open voltage handshake, so a
       // silent regulator cannot hold the domain up. The rail already covers
       // the running ratio and the table is monotonic.
-      if (floor_i && f_free && ((sync_q == SyncFboot) ||
-          (sync_q != SyncVtop && therm_floor_i < ratio_q))) begin
+      if (floor_i && f_free && ((sync_q == SyncFboot && rail_top_ok) ||
+          (sync_q inside {SyncSettle, SyncRun} && therm_floor_i < ratio_q))) begin
         launch_f = 1'b1;
         launch_ratio = therm_floor_i;
       end else if (v_free && f_free) begin
@@ -144,8 +146,15 @@ module kpc_dvfs_fsm
             launch_code = need_top;
           end
           SyncFboot: begin
-            launch_f = 1'b1;
-            launch_ratio = BootRatio;
+            // Raise the rail again if the table rose while disabled, because
+            // the clock may still run at any ratio
+            if (!rail_top_ok) begin
+              launch_v = 1'b1;
+              launch_code = need_top;
+            end else begin
+              launch_f = 1'b1;
+              launch_ratio = BootRatio;
+            end
           end
           SyncSettle: begin
             launch_v = 1'b1;
@@ -404,6 +413,13 @@ module kpc_dvfs_fsm
       v_req_q
   ) && sync_q == SyncRun && v_code_q < vcode_q |-> !f_req_q && v_code_q >= vf_min_i[ratio_q])
   else $error("kpc_dvfs_fsm: voltage lowered below the locked ratio");
+
+  // Start the first clock handshake only on a rail that covers every ratio
+  a_resync_rail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      f_req_q
+  ) && sync_q == SyncFboot |-> vcode_q >= vf_min_i[TopRatio])
+  else $error("kpc_dvfs_fsm: clock handshake of unknown ratio below the top minimum");
 
   // The rail covers the locked ratio, and both ratios during a clock handshake
   a_rail_kept :

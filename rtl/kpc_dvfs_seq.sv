@@ -93,8 +93,11 @@ module kpc_dvfs_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(active_q) |-> $past(&dom_idle))
   else $error("kpc_dvfs_seq: disabled with a handshake open");
 
+  // Skip the first cycle after reset, because the enable was seen in reset
   a_active_follows_enable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(glob_i.dvfs_en) |-> active_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      glob_i.dvfs_en && rst_ni
+  ) |-> active_q)
   else $error("kpc_dvfs_seq: enable not followed");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -221,7 +221,7 @@ other rule needs both channels free.
      - Launch
    * - F
      - ``FBOOT``
-     - ``dom_floor_i[d]``, clock channel free
+     - ``dom_floor_i[d]``, clock channel free, ``Vc >= top``
      - clock to ``therm_floor``
    * - F
      - ``SETTLE``, ``RUN``
@@ -231,9 +231,13 @@ other rule needs both channels free.
      - ``VTOP``
      - both free
      - voltage to ``top``
+   * - S1
+     - ``FBOOT``
+     - both free, ``Vc < top``
+     - voltage to ``top``
    * - S2
      - ``FBOOT``
-     - both free
+     - both free, ``Vc >= top``
      - clock to the boot ratio
    * - S3
      - ``SETTLE``
@@ -261,8 +265,8 @@ other rule needs both channels free.
      - voltage to ``need(R)``
 
 Rule F runs beside an open voltage handshake. This is safe because the rail
-is at least ``need(R)``, and a non-decreasing table makes that at least the
-minimum of the floor ratio. Rule 1 repairs a rail left below the minimum by a
+is at least ``need(R)`` (``top`` in ``FBOOT``), and a non-decreasing table
+makes that at least the minimum of the floor ratio. Rule 1 repairs a rail left below the minimum by a
 table or guardband change while the sequencer was disabled. It fires on the
 first decision after the enable, before any other rule except F, and the
 domain waits for its acknowledge before anything else. A domain whose target
@@ -314,8 +318,9 @@ the domain starts in phase ``VTOP`` and resynchronizes on the first enable.
        floor request waits, because the clock ratio is unknown.
      - to ``FBOOT`` when that ``ack`` is seen
    * - ``FBOOT``
-     - Clock to the boot ratio (rule S2), or to ``therm_floor`` under a floor
-       request (rule F)
+     - Voltage to ``top`` again (rule S1) while ``Vc < top``, then clock to
+       the boot ratio (rule S2), or to ``therm_floor`` under a floor request
+       (rule F)
      - to ``SETTLE`` when ``lock`` is seen
    * - ``SETTLE``
      - Voltage to ``need(R)`` (rule S3)
@@ -323,6 +328,13 @@ the domain starts in phase ``VTOP`` and resynchronizes on the first enable.
    * - ``RUN``
      - Rules F and 1 to 5
      - only by reset
+
+Until the first lock in ``FBOOT`` the clock of the domain may run at any
+ratio, so its rail must cover ``top``. Because ``top`` is computed from the
+table and ``vf_guard`` of the current cycle, a table or guardband raised
+while the sequencer was disabled makes ``Vc < top`` possible in ``FBOOT``.
+The domain then repeats the top-code handshake before any clock request,
+also under a floor request, and stays in ``FBOOT`` while it does so.
 
 A disable in the middle of resynchronization keeps the phase, and the next
 enable continues from it. Only a reset returns a domain to ``VTOP``.
@@ -336,6 +348,12 @@ run to completion, and ``active_o`` falls in the cycle after the first cycle
 in which no channel of any domain is open. Each domain keeps ``R``,
 ``Vc``, ``Q`` and its sync phase across the disable. ``Q`` keeps sampling
 ``ratio_valid_i`` while the sequencer is disabled.
+
+On every enable a domain whose rail is below the need of its clock raises the
+rail before it raises the clock. In ``RUN`` and ``SETTLE`` the clock is ``R``,
+and rules 1 and S3 raise the rail. Only a floor lowering (rule F) may go
+first there. In ``FBOOT`` the clock is unknown and any clock request may be a
+raise, so the need is ``top`` and rule S1 raises the rail.
 
 ``dvfs_en`` high for a single cycle raises ``active_o`` for one cycle and
 launches nothing. A ``dvfs_en`` that returns high before ``active_o`` has
@@ -386,6 +404,10 @@ Requests that meet
      - See Enable and disable.
    * - Floor request during ``VTOP``
      - Waits for the top code to be acknowledged.
+   * - Floor request in ``FBOOT`` after a table or guardband raise while
+       disabled (``Vc < top``)
+     - Waits for the new top code to be acknowledged, then rule F launches
+       the clock to ``therm_floor``.
    * - Reset during a handshake
      - ``req`` falls at once. After reset each channel settles (see
        Handshakes) before any launch, and the domain resynchronizes on the

@@ -240,24 +240,30 @@ package dvfs_seq_tb_pkg;
       int t = target(in);
       int need_r = need(vf_min[ratio], guard);
       int need_t = need(vf_min[t], guard);
+      int need_top = need(vf_min[TopRatio], guard);
       bit raise_ok = (t > ratio) && !peak_hold(in);
       exp_launch_v = 0;
       exp_launch_f = 0;
       exp_held = (t < pi_req) || ((t > ratio) && (in.stretch || peak_hold(in)));
       if (!launch_en) return;
-      if (in.floor_req && free_f && (sync == SyncFboot ||
-          (sync != SyncVtop && in.therm_floor < ratio))) begin
+      if (in.floor_req && free_f && ((sync == SyncFboot && vcode >= need_top) ||
+          ((sync == SyncSettle || sync == SyncRun) && in.therm_floor < ratio))) begin
         exp_launch_f = 1;
         exp_ratio = in.therm_floor;
       end else if (free_v && free_f) begin
         case (sync)
           SyncVtop: begin
             exp_launch_v = 1;
-            exp_code = need(vf_min[TopRatio], guard);
+            exp_code = need_top;
           end
           SyncFboot: begin
-            exp_launch_f = 1;
-            exp_ratio = boot;
+            if (vcode < need_top) begin
+              exp_launch_v = 1;
+              exp_code = need_top;
+            end else begin
+              exp_launch_f = 1;
+              exp_ratio = boot;
+            end
           end
           SyncSettle: begin
             exp_launch_v = 1;

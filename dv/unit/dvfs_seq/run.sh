@@ -14,6 +14,8 @@ runs=(
   "silent_floor 6" "silent_floor 7"
   "table_raise 8"
   "resync 9" "resync 10"
+  "fboot_table_raise 14" "fboot_table_raise 15"
+  "enable_in_reset 16"
 )
 
 echo "build: kpc_dvfs_seq testbench in $out"

@@ -614,6 +614,98 @@ module tb_dvfs_seq;
     expect_eq(vr[0].value, 154, "dom 0 code after the repair");
   endtask
 
+  // Raise the table while disabled between the top code and the first clock
+  // step. Domain 0 has a floor request at ratio 19, domain 1 uses the boot
+  // ratio. Neither may start its clock before the rail covers the new top.
+  task automatic test_fboot_table_raise();
+    int top_new;
+    bit first_v[2];
+    bit first_seen[2];
+    bit clock_seen[2];
+    int n;
+    for (int d = 0; d < ND; d++) begin
+      vr[d].min_rise = 5;
+      vr[d].max_rise = 5;
+    end
+    dvfs_en = 1;
+    n = 0;
+    while (!vr[0].ack && n < 500) begin
+      run(1);
+      #1;
+      n++;
+    end
+    expect_eq(vr[0].value, need(TopRatio), "dom 0 top code");
+    expect_eq(int'(vr[1].ack), 1, "dom 1 top code seen with dom 0");
+    dvfs_en = 0;
+    for (int d = 0; d < ND; d++) begin
+      vr[d].min_rise = 0;
+      vr[d].max_rise = MaxRise;
+    end
+    n = 0;
+    while (active && n < 200) begin
+      run(1);
+      #1;
+      n++;
+    end
+    expect_eq(active, 0, "active_o after the disable");
+    expect_eq(ref_m[0].sync, SyncFboot, "dom 0 left in FBOOT");
+    expect_eq(ref_m[1].sync, SyncFboot, "dom 1 left in FBOOT");
+    expect_eq(cg[0].value, 10, "dom 0 clock not stepped");
+    expect_eq(cg[1].value, 10, "dom 1 clock not stepped");
+
+    // Raise the table from ratio 19 up, then enable with the floor request
+    for (int r = 19; r < NumRatios; r++) vf_min[r] = 41 + (r - 19) / 2;
+    top_new = need(TopRatio);
+    for (int d = 0; d < ND; d++) dirty[d] = !rail_safe(d);
+    din[0].therm_floor = 19;
+    din[0].floor_req = 1;
+    dvfs_en = 1;
+    first_seen = '{0, 0};
+    clock_seen = '{0, 0};
+    for (int i = 0; i < 300; i++) begin
+      run(1);
+      #1;
+      for (int d = 0; d < 2; d++) begin
+        if (!first_seen[d] && (vr_req[d].req || cg_req[d].req)) begin
+          first_seen[d] = 1;
+          first_v[d] = vr_req[d].req;
+          expect_eq(int'(vr_req[d].req), 1, $sformatf("dom %0d raises the rail first", d));
+          expect_eq(int'(vr_req[d].code), top_new, $sformatf("dom %0d new top code", d));
+        end
+        if (cg_req[d].req && !clock_seen[d]) begin
+          clock_seen[d] = 1;
+          expect_eq(int'(cg_req[d].ratio), d == 0 ? 19 : Boot, $sformatf(
+                    "dom %0d first clock ratio", d));
+          checks++;
+          if (vr[d].value < top_new || int'(dom_state[d].vcode) < top_new)
+            fail($sformatf(
+                 "dom %0d clock request with rail %0d, acknowledged %0d, below top %0d",
+                 d,
+                 vr[d].value,
+                 dom_state[d].vcode,
+                 top_new
+                 ));
+        end
+      end
+    end
+    expect_eq(int'(clock_seen[0] && clock_seen[1]), 1, "both domains stepped the clock");
+    $display("[%0d] fboot table raise: top %0d, first launch voltage %0d/%0d", cycle_count,
+             top_new, first_v[0], first_v[1]);
+    settle_and_check("after the FBOOT table raise");
+  endtask
+
+  // Hold dvfs_en high through a block reset, so active_o rises in the first
+  // cycle after the reset ends
+  task automatic test_enable_in_reset();
+    settle_and_check("enabled out of reset");
+    publish(35);
+    run(40);
+    rst_drive = 0;
+    run(3);
+    rst_drive = 1;
+    settle_and_check("enabled across a block reset");
+  endtask
+
   task automatic test_resync();
     // Domains 4 to 7 see a floor request during resynchronization
     for (int d = 4; d < ND; d++) din[d].floor_req = 1;
@@ -655,7 +747,11 @@ module tb_dvfs_seq;
     if ($value$plusargs("HS_TIMEOUT=%d", hs_timeout)) $display("hs_timeout %0d", hs_timeout);
     prev_hs_timeout = hs_timeout;
     late_gaps = 0;
-    if (test_name == "silent_floor" || test_name == "table_raise") begin
+    if (test_name == "fboot_table_raise") begin
+      // Top code 40 with no guardband
+      guard = 0;
+      for (int r = 0; r < NumRatios; r++) vf_min[r] = 20 + (r * 20) / 63;
+    end else if (test_name == "silent_floor" || test_name == "table_raise") begin
       for (int r = 0; r < NumRatios; r++) vf_min[r] = 50 + 3 * r;
       if (test_name == "table_raise") guard = 4;
     end else begin
@@ -668,6 +764,10 @@ module tb_dvfs_seq;
       r0 = $urandom_range(63, 4);
       v0 = vf_min[r0] + $urandom_range(10, 0);
       if (v0 > 255) v0 = 255;
+      if (test_name == "fboot_table_raise") begin
+        r0 = 10;
+        v0 = 30;
+      end
       vr[d] = new($sformatf("vr%0d", d), v0, MaxRise, MaxFall);
       cg[d] = new($sformatf("cg%0d", d), r0, MaxRise, MaxFall);
       ref_m[d] = new(d, Boot);
@@ -688,7 +788,7 @@ module tb_dvfs_seq;
       prev_lock[d] = 0;
       prev_din[d] = din[d];
     end
-    dvfs_en = 0;
+    dvfs_en = test_name == "enable_in_reset";
     pi_valid = 0;
     prev_rst_low = 1;
     prev_en = 0;
@@ -727,7 +827,9 @@ module tb_dvfs_seq;
         test_late_ack(8);
       end
       "resync": test_resync();
-      default:  fail($sformatf("unknown test %s", test_name));
+      "fboot_table_raise": test_fboot_table_raise();
+      "enable_in_reset": test_enable_in_reset();
+      default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("summary: %0d cycles, %0d checks, %0d voltage and %0d clock handshakes,", cycle_count,
