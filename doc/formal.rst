@@ -64,11 +64,6 @@ other jobs running.
      - 1 domain
      - 8 s
      - every cover reached by step 11
-   * - ``kpc_dvfs_seq`` ``known``
-     - smtbmc, bitwuzla
-     - 1 domain
-     - 28 s
-     - fails, see Known issues
    * - ``kpc_droop_resp`` ``level``
      - abc pdr
      - 1 domain of 4 cores
@@ -281,28 +276,14 @@ are covered by the allocator's own testbench.
 Known issues
 ------------
 
-``a_resync_clock_on_rail`` (task ``known``) fails. A clock handshake that a
-domain starts during resynchronization, while its clock ratio is unknown,
-is not checked against the rail. The counterexample, reduced by hand, is:
-
-#. Reset, with ``hs_timeout`` at 1 so that the settle after reset is short.
-   The table tops out at code 28, ``vf_guard`` is 12.
-#. ``dvfs_en`` rises. The domain requests code 40 (``need(63)``), which is
-   acknowledged, and the domain enters ``FBOOT``.
-#. ``dvfs_en`` falls before the clock request, and ``active_o`` falls.
-#. With the sequencer disabled, the table is raised so that every entry from
-   ratio 19 up is at least 41.
-#. ``dvfs_en`` rises with a floor request at ratio 19. Rule F launches the
-   clock request to ratio 19 (rule S2 launches the boot ratio the same way
-   without the floor request).
-
-The clock is sent to a ratio whose table minimum is above the acknowledged
-rail of 40. The requirements ask that the voltage is never below the
-minimum for the frequency. The RTL follows the specification, whose
-resynchronization table keeps the phase across a disable and whose rules F
-and S2 do not look at the rail, so both have to change. A domain in
-``FBOOT`` could, for example, return to ``VTOP`` when the rail is below
-``need(63)``.
+The first run of the sequencer proof found a clock handshake started during
+resynchronization on a rail below the current table's top code. A domain
+that had acknowledged the top code and was disabled before its boot clock
+step, with the table then raised while disabled, launched the boot or floor
+clock request on the old rail when enabled again. The sequencer now repeats
+the top-code voltage handshake in that state before any clock request, and
+``a_resync_clock_on_rail`` is proved in tasks ``prove`` and ``prove2``. The
+unit testbench replays the case as ``fboot_table_raise``.
 
 A smaller point concerns reduced builds only. With two partitions, a map
 entry of 2 to 7 and ``parts_in_use`` of 3 or more, the allocator counts the
@@ -344,6 +325,4 @@ fails if too few occur.
      - 300 allocations in every policy, resets during allocations
 
 All three pass on seeds 1, 2 and 3. The allocator testbench also checks that
-every allocation publishes within 2,000 cycles. The sequencer testbench
-compiles ``a_resync_clock_on_rail`` only with ``KPC_FV_KNOWN`` defined, and
-the runs above leave it out.
+every allocation publishes within 2,000 cycles.

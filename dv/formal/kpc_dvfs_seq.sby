@@ -2,7 +2,6 @@
 prove
 prove2
 cover
-known
 
 [options]
 prove: mode prove
@@ -11,20 +10,16 @@ prove2: mode prove
 prove2: depth 4
 cover: mode cover
 cover: depth 20
-known: mode bmc
-known: depth 14
 
 [engines]
 prove: smtbmc bitwuzla
 prove2: smtbmc bitwuzla
 cover: smtbmc bitwuzla
-known: smtbmc bitwuzla
 
 [script]
 prove: read_slang kpc_pkg.sv kpc_dvfs_fsm.sv kpc_dvfs_seq.sv kpc_dvfs_seq_fv.sv --top kpc_dvfs_seq_fv
 prove2: read_slang -G NumDom=2 kpc_pkg.sv kpc_dvfs_fsm.sv kpc_dvfs_seq.sv kpc_dvfs_seq_fv.sv --top kpc_dvfs_seq_fv
 cover: read_slang kpc_pkg.sv kpc_dvfs_fsm.sv kpc_dvfs_seq.sv kpc_dvfs_seq_fv.sv --top kpc_dvfs_seq_fv
-known: read_slang -D KPC_FV_KNOWN kpc_pkg.sv kpc_dvfs_fsm.sv kpc_dvfs_seq.sv kpc_dvfs_seq_fv.sv --top kpc_dvfs_seq_fv
 prep -top kpc_dvfs_seq_fv
 
 [files]

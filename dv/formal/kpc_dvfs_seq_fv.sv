@@ -256,13 +256,11 @@ module kpc_dvfs_seq_fv
           a_raise_after_voltage :
           assert (rail_known_q[d] && rail_low[d] >= need(vf_min_q[cg_req[d].ratio], vf_guard_q));
         end
-`ifdef KPC_FV_KNOWN
         // Start a clock of unknown ratio only on a rail above the table minimum
         if (!cg_req_q[d].req && cg_req[d].req && !clock_known_q[d]) begin
           a_resync_clock_on_rail :
           assert (rail_known_q[d] && rail_low[d] >= vf_min_q[cg_req[d].ratio]);
         end
-`endif
       end
 
       // Request no code below the minimum of a ratio the clock may run at
@@ -343,8 +341,8 @@ module kpc_dvfs_seq_fv
         if (sync == SyncVtop) begin
           i_vtop_no_clock : assert (!(f_hs inside {HsReq, HsRel}));
         end
-        if (sync == SyncFboot) begin
-          i_fboot_no_volt : assert (!vr_req[d].req);
+        if (sync == SyncFboot && vr_req[d].req) begin
+          i_fboot_volt_top : assert (vr_req[d].code >= vf_table[NumRatios-1]);
         end
       end
     end

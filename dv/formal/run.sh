@@ -15,7 +15,6 @@ runs=(
   "kpc_dvfs_seq prove2"
   "kpc_dvfs_seq prove"
   "kpc_alloc_dom prove"
-  "kpc_dvfs_seq known"
   "kpc_dvfs_seq cover"
   "kpc_droop_resp level"
   "kpc_droop_resp action"

@@ -191,12 +191,10 @@ module tb_kpc_dvfs_seq_sva;
         |-> rail_known_q[d] &&
             rail_low[d] >= need(vf_min_q[cg_req[d].ratio], guard_q));
 
-`ifdef KPC_FV_KNOWN
     a_resync_clock_on_rail :
     assert property (@(posedge clk) disable iff (!rst_n)
         !cg_req[d].req ##1 (cg_req[d].req && !clock_known_q[d])
         |-> rail_known_q[d] && rail_low[d] >= vf_min_q[cg_req[d].ratio]);
-`endif
 
     a_code_locked :
     assert property (@(posedge clk) disable iff (!rst_n)
