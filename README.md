@@ -116,6 +116,19 @@ reset timebase unless the test says otherwise.
 | Voltage never below the V/F minimum | every cycle | 0 violations over about 235,000 storm cycles per seed | `make test-top` (`slow_dvfs_storm`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
 
+`make lint test elab` passes from a clean clone in 8 minutes on 8 cores
+(about 34 CPU minutes): 7 unit testbenches, 57 top-level test runs, the
+reference model self-test and the two model checks.
+
+Formal results (`make formal`, details in `doc/formal.rst`):
+
+| Property | Size | Result |
+| --- | --- | --- |
+| Sequencer ordering: voltage before a frequency raise, rail never below the minimum of the locked (and requested) ratio, four-phase order | 1 and 2 domains, full V/F table | proved, k-induction at k = 4 |
+| Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) |
+| Allocator conservation, domain-cap stage | 1 domain of 2 cores | proved, k-induction at k = 30 |
+| Allocator conservation, whole allocator | 2 partitions by 2 cores | not closed within 540 s, so `make formal` fails |
+
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
@@ -123,6 +136,10 @@ missed target or a weakness found by a test, a probe or reasoning.
 
 - Coverage (90% lines and branches) and the 30-fault mutant table are not
   built yet, and `make formal` and `make synth` do not run in CI.
+- The whole-allocator conservation proof at 2 partitions by 2 cores does not
+  close (k-induction times out at 540 s), so `make formal` ends in a failure.
+  Conservation of the whole allocator rests on simulation and on the proof
+  of its domain-cap stage.
 - `make pnr` (layout at reduced sizes) is not built yet.
 - Under sustained load the socket current can exceed the platform current
   limit in two consecutive windows, because the socket throttle lands 198
