@@ -18,14 +18,12 @@ runs=(
   "enable_in_reset 16"
 )
 
-echo "build: kpc_dvfs_seq testbench in $out"
-verilator --binary --timing --assert -Wno-fatal -j 4 -O2 \
-  --x-assign unique --x-initial unique \
-  -CFLAGS "-O1 -march=x86-64" \
-  -Mdir "$out" -o Vtb_dvfs_seq --top-module tb_dvfs_seq \
-  "$root/rtl/kpc_pkg.sv" "$root/rtl/kpc_dvfs_fsm.sv" "$root/rtl/kpc_dvfs_seq.sv" \
-  "$here/dvfs_seq_tb_pkg.sv" "$here/tb_dvfs_seq.sv" > "$out/build.log" 2>&1 \
-  || { tail -n 30 "$out/build.log"; echo "TEST FAILED"; exit 1; }
+bash "$root/dv/scripts/unit_tb.sh" dvfs_seq "$out" "" \
+  "$root/rtl/kpc_pkg.sv" \
+  "$root/rtl/kpc_dvfs_fsm.sv" \
+  "$root/rtl/kpc_dvfs_seq.sv" \
+  "$here/dvfs_seq_tb_pkg.sv" \
+  "$here/tb_dvfs_seq.sv" || exit 1
 
 pass=0
 fail=0

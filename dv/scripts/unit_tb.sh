@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# Build a unit testbench tb_<name> and run it on each seed
+# usage: unit_tb.sh <name> <build dir> "<seeds>" <source files...>
+# With an empty seed list the testbench is only built.
+set -uo pipefail
+name=$1
+out=$2
+seeds=$3
+shift 3
+mkdir -p "$out"
+
+echo "build: tb_$name in $out"
+verilator --binary --timing --assert -Wno-fatal -j 4 -O2 \
+  --x-assign unique --x-initial unique \
+  -CFLAGS "-O1 -march=x86-64" \
+  -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
+  "$@" > "$out/build.log" 2>&1 ||
+  {
+    tail -n 30 "$out/build.log"
+    echo "TEST FAILED"
+    exit 1
+  }
+[ -n "$seeds" ] || exit 0
+
+# Run every seed from random initial state
+status=0
+for seed in $seeds; do
+  echo "run: seed $seed"
+  log="$out/seed_$seed.log"
+  "$out/Vtb_$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || status=1
+  grep -v "^- " "$log" | tail -n 3 | sed 's/^/  /'
+  grep -q "TEST PASSED" "$log" || status=1
+done
+
+if [ $status -eq 0 ]; then
+  echo "TEST PASSED"
+else
+  echo "TEST FAILED"
+fi
+exit $status
