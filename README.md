@@ -115,6 +115,7 @@ reset timebase unless the test says otherwise.
 | PROCHOT during a raise, silent regulator | floor reached | 159 cycles (bound from the specification 315) | `make test-top` (`slow_floor_silent_vr`) |
 | Voltage never below the V/F minimum | every cycle | 0 violations over about 235,000 storm cycles per seed | `make test-top` (`slow_dvfs_storm`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +827.5 ps worst setup slack (configuration unit, write path into the period count), 0 violating endpoints | `make synth` |
 
 `make lint test elab` passes from a clean clone in 8 minutes on 8 cores
 (about 34 CPU minutes): 7 unit testbenches, 57 top-level test runs, the
@@ -155,5 +156,11 @@ missed target or a weakness found by a test, a probe or reasoning.
   independent.
 - The testbench keeps three copies of the register addresses (environment,
   power-path tests and slow-path tests).
-- The allocator, the estimator and the configuration unit are large (about
-  62,000, 62,000 and 40,000 generic gates before mapping).
+- The synthesized design is 385,330 cells (about 52,000 um2 before
+  placement), almost four times the 100,000 cells the plan expected. The
+  estimator (83,810 cells), allocator (79,470) and configuration unit
+  (59,007, every table on flops) are the largest, measured by `make synth`.
+- `make synth` times data pins only. Recovery and removal checks and the
+  paths from the synchronized reset, which also gates the AXI readies, are
+  left to the layout flow, because the reset net is unbuffered before
+  placement. Hold is not checked before clock tree synthesis.
