@@ -35,12 +35,12 @@ class pwr_alloc_domain_cap extends pwr_test_base;
     set_part(0, 12.0, 12.0);
     set_part(1, 30.0, 0.0);
     set_part(2, 0.0, 0.0);
-    pwr_wr(pwr_dom_addr(0, DomCapMax), 20 * 1024);
+    pwr_wr(dom_addr(0, DomCapMax), 20 * 1024);
     set_ctrl(1'b1, 1'b0);
 
     for (int policy = 0; policy < 3; policy += 2) begin
       pwr_wr(RegMode, (policy == 0) ? 32'h0000_0300 : 32'h0000_0302);
-      pwr_wr(pwr_dom_addr(0, DomCapMax), 20 * 1024);
+      pwr_wr(dom_addr(0, DomCapMax), 20 * 1024);
       wait_alloc();
       wait_alloc();
       progress($sformatf(
@@ -58,7 +58,7 @@ class pwr_alloc_domain_cap extends pwr_test_base;
       check(p.dom_oversub[0] == 1'b0, "domain 0 oversubscribed with its guarantees inside the cap");
 
       // Guarantees alone above the cap
-      pwr_wr(pwr_dom_addr(0, DomCapMax), 10 * 1024);
+      pwr_wr(dom_addr(0, DomCapMax), 10 * 1024);
       wait_alloc();
       wait_alloc();
       progress($sformatf(

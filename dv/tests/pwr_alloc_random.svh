@@ -48,7 +48,7 @@ class pwr_alloc_random extends pwr_test_base;
     // Domain caps, a few of them tight
     for (int d = 0; d < 8; d++) begin
       logic [31:0] cap = ($urandom_range(0, 4) == 0) ? 32'($urandom_range(4 * 1024, 30 * 1024)) : 32'hFFFFFF;
-      if (cap != 32'(dom_cap_max[d])) pwr_wr(pwr_dom_addr(d, DomCapMax), cap);
+      if (cap != 32'(dom_cap_max[d])) pwr_wr(dom_addr(d, DomCapMax), cap);
     end
     random_activity();
   endtask

@@ -5,14 +5,6 @@
 
 import kpc_ref_pkg::*;
 
-// Domain block as the specification places it
-localparam logic [15:0] PwrDomBase = 16'h0200;
-localparam logic [15:0] PwrDomStride = 16'h0040;
-
-function automatic logic [15:0] pwr_dom_addr(int unsigned d, logic [15:0] offset);
-  return 16'(PwrDomBase + PwrDomStride * d + offset);
-endfunction
-
 class pwr_test_base extends kpc_test_base;
   virtual kpc_pwr_probe_if p;
 
@@ -146,8 +138,8 @@ class pwr_test_base extends kpc_test_base;
       tb_pending = 1'b1;
       tb_write_cycle = env.vif.cycle;
     end else if (addr >= CoreMapBase && addr < CoreMapBase + 16'h80) pend.core_map[(addr-CoreMapBase)/4] = data[2:0];
-    else if (addr >= PwrDomBase && addr < PwrDomBase + 16'h200 && (addr - PwrDomBase) % PwrDomStride == DomCapMax)
-      dom_cap_max[(addr-PwrDomBase)/PwrDomStride] = data[23:0];
+    else if (addr >= DomBase && addr < DomBase + 16'h200 && (addr - DomBase) % DomStride == DomCapMax)
+      dom_cap_max[(addr-DomBase)/DomStride] = data[23:0];
     else if (addr >= PartBase) begin
       int unsigned part = (addr - PartBase) / PartStride;
       logic [15:0] offset = 16'((addr - PartBase) % PartStride);

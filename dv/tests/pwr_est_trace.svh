@@ -2,7 +2,6 @@
 
 `include "pwr_common.svh"
 
-localparam logic [15:0] PwrSensorBase = 16'h0100;
 
 class pwr_est_trace extends pwr_test_base;
   typedef struct {
@@ -159,7 +158,7 @@ class pwr_est_trace extends pwr_test_base;
     for (int r = 0; r < 64; r++) wr(vf_addr(r), (r < 8) ? 0 : ((r >= 59) ? 255 : (r - 8) * 5));
     wr(RegVfGuard, 0);
     progress("V/F table written");
-    for (int s = 0; s < 32; s++) wr(16'(PwrSensorBase + 4 * s), 32'h8E00_0C00);
+    for (int s = 0; s < 32; s++) wr(16'(SensorBase + 4 * s), 32'h8E00_0C00);
     progress("sensors masked");
     random_leak();
     progress("table written");

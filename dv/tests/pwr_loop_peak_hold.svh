@@ -83,7 +83,7 @@ class pwr_loop_peak_hold extends pwr_test_base;
 
     // Rail limit of domain 1 well below what its cores draw at the ceiling (4 cores near 5 W at about 0.75 V)
     progress("lower the peak limit of domain 1");
-    pwr_wr(pwr_dom_addr(1, DomPeakLimit), 16'(20 * 64));
+    pwr_wr(dom_addr(1, DomPeakLimit), 16'(20 * 64));
     pwr_wr(RegPeakHyst, 16'(2 * 64));
     repeat (12) begin
       wait_publish();

@@ -16,7 +16,7 @@ class pwr_seq_targets extends pwr_test_base;
   task automatic set_therm_ratio(int unsigned d, int ceil, int floor);
     therm_ceil[d]  = ceil;
     therm_floor[d] = floor;
-    wr(pwr_dom_addr(d, DomThermRatio), 32'(ceil) | (32'(floor) << 8));
+    wr(dom_addr(d, DomThermRatio), 32'(ceil) | (32'(floor) << 8));
   endtask
 
   // Sensor codes of the four cores of a domain

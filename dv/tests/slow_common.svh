@@ -1,27 +1,8 @@
 // Slow-path test helpers
 
-// Domain and sensor blocks of the register map
-localparam logic [15:0] SlowDomBase = 16'h0200;
-localparam logic [15:0] SlowDomStride = 16'h0040;
-localparam logic [15:0] SlowSensorBase = 16'h0100;
-localparam logic [15:0] SlowDomThermRatio = 16'h0C;
-localparam logic [15:0] SlowDomPeakLimit = 16'h10;
-localparam logic [15:0] SlowDomState = 16'h20;
-localparam logic [15:0] SlowDomReqRatio = 16'h24;
-localparam logic [15:0] SlowDomFlags = 16'h28;
-localparam logic [15:0] SlowDomCurrent = 16'h30;
-
 // Domain FLAGS bits
 localparam int unsigned SlowFlagPeak = 0;
 localparam int unsigned SlowFlagTimeout = 2;
-
-function automatic logic [15:0] slow_dom_addr(int unsigned d, logic [15:0] offset);
-  return 16'(SlowDomBase + SlowDomStride * d + offset);
-endfunction
-
-function automatic logic [15:0] slow_sensor_addr(int unsigned s);
-  return 16'(SlowSensorBase + 4 * s);
-endfunction
 
 // Sequencer ordering checker, fed from the pins in cycle order
 class slow_seq_check extends kpc_ref_model;
@@ -132,9 +113,9 @@ class slow_seq_check extends kpc_ref_model;
     end else if (a >= VfMinBase && a < VfMinBase + 16'h0100 && acc.strb[0]) begin
       vf[(a-VfMinBase)>>2] = acc.data[7:0];
       mark_repairs(acc.hs_cycle + 3);
-    end else if (a >= SlowDomBase && a < SlowDomBase + 8 * SlowDomStride &&
-                 ((a - SlowDomBase) % SlowDomStride) == SlowDomThermRatio) begin
-      int unsigned d = (a - SlowDomBase) / SlowDomStride;
+    end else if (a >= DomBase && a < DomBase + 8 * DomStride &&
+                 ((a - DomBase) % DomStride) == DomThermRatio) begin
+      int unsigned d = (a - DomBase) / DomStride;
       if (acc.strb[0]) ceil_ratio[d] = acc.data[5:0];
       if (acc.strb[1]) floor_ratio[d] = acc.data[13:8];
     end
@@ -417,7 +398,7 @@ class slow_test_base extends kpc_test_base;
   task automatic read_state(int unsigned d, output int unsigned ratio, output int unsigned vcode,
                             output bit f_busy);
     logic [31:0] v;
-    rd(slow_dom_addr(d, SlowDomState), v);
+    rd(dom_addr(d, DomState), v);
     ratio  = v[5:0];
     f_busy = v[16];
     vcode  = v[31:24];

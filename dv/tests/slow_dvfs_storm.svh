@@ -58,21 +58,21 @@ class slow_dvfs_storm extends slow_test_base;
     int unsigned d = $urandom_range(0, 7);
     int unsigned r0;
     longint unsigned t_rel;
-    wr(slow_dom_addr(d, SlowDomPeakLimit), 1);
+    wr(dom_addr(d, DomPeakLimit), 1);
     // A record of every core arrives within one event window of the write
     seq.hold_from[d] = env.vif.cycle + env.evt_window + 150;
     seq.hold_to[d]   = 64'hFFFF_FFFF_FFFF_FFFF;
     env.wait_cycles(env.evt_window + 150);
 
     // Force a raise to 60 through the floor and PROCHOT, which the hold must block
-    wr(slow_dom_addr(d, SlowDomThermRatio), (60 << 8) | 16);
+    wr(dom_addr(d, DomThermRatio), (60 << 8) | 16);
     env.platform.set_prochot(1'b1, 200);
     r0 = env.cg[d].ratio_now;
     env.wait_cycles(hold + 200);
     check(env.cg[d].ratio_now <= int'(r0), $sformatf(
           "domain %0d raised from %0d to %0d under a peak hold", d, r0, env.cg[d].ratio_now));
     seq.hold_to[d] = env.vif.cycle;
-    wr(slow_dom_addr(d, SlowDomPeakLimit), 16'hFFFF);
+    wr(dom_addr(d, DomPeakLimit), 16'hFFFF);
     t_rel = env.vif.cycle;
     if (r0 < 60) held_raises++;
 
@@ -85,7 +85,7 @@ class slow_dvfs_storm extends slow_test_base;
           env.cg[d].ratio_now
           ));
     env.platform.set_prochot(1'b0, 200);
-    wr(slow_dom_addr(d, SlowDomThermRatio), (8 << 8) | 16);
+    wr(dom_addr(d, DomThermRatio), (8 << 8) | 16);
     peak_holds++;
   endtask
 
@@ -113,7 +113,7 @@ class slow_dvfs_storm extends slow_test_base;
         int unsigned d = $urandom_range(0, 7);
         int unsigned tc = $urandom_range(8, 40);
         int unsigned tf = $urandom_range(4, 30);
-        wr(slow_dom_addr(d, SlowDomThermRatio), (tf << 8) | tc);
+        wr(dom_addr(d, DomThermRatio), (tf << 8) | tc);
         for (int s = 4 * d; s < 4 * d + 4; s++) random_sensor(s);
       end else if (pick < 7) begin
         bit on = ($urandom_range(0, 2) == 0);
@@ -162,7 +162,7 @@ class slow_dvfs_storm extends slow_test_base;
     foreach (final_ratio[d]) final_ratio[d] = ceil;
     wait_settled(final_ratio, 20000, $sformatf("every domain at the PI request %0d", ceil));
     for (int d = 0; d < MaxDomains; d++)
-      rd_check(slow_dom_addr(d, SlowDomReqRatio), ceil, $sformatf("domain %0d REQ_RATIO", d),
+      rd_check(dom_addr(d, DomReqRatio), ceil, $sformatf("domain %0d REQ_RATIO", d),
                32'h3F);
     env.flush();
     check(seq.raises > 20 && seq.lowers > 20 && seq.c_launches > 40, $sformatf(

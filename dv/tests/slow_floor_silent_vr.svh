@@ -72,7 +72,7 @@ class slow_floor_silent_vr extends slow_test_base;
     logic [31:0] v;
     foreach (env.vr[d]) begin
       if (!doms[d]) continue;
-      rd(slow_dom_addr(d, SlowDomFlags), v);
+      rd(dom_addr(d, DomFlags), v);
       check(
           v[SlowFlagTimeout] == expect_flag, $sformatf(
           "%s: domain %0d FLAGS.TIMEOUT %0b, expected %0b", what, d, v[SlowFlagTimeout], expect_flag

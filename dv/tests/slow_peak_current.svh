@@ -194,7 +194,7 @@ class slow_peak_current extends slow_test_base;
     longint unsigned ws;
     while (((env.vif.cycle - w0) % window) != 250) @(posedge env.vif.clk);
     ws = cur_window;
-    rd(slow_dom_addr(d, SlowDomCurrent), v);
+    rd(dom_addr(d, DomCurrent), v);
     check(v[15:0] == cur_last[d], $sformatf(
           "domain %0d CURRENT %0d after the window ending at %0d, model %0d",
           d,
@@ -236,7 +236,7 @@ class slow_peak_current extends slow_test_base;
       rail_limit[d] = int'(0.6 * full_cur[d]);
       if (full_cur[d] > maxfull) maxfull = full_cur[d];
       sumfull += full_cur[d];
-      wr(slow_dom_addr(d, SlowDomPeakLimit), rail_limit[d]);
+      wr(dom_addr(d, DomPeakLimit), rail_limit[d]);
       progress($sformatf(
                "domain %0d: code %0d, full-activity current %0.0f, peak limit %0d",
                d,
@@ -277,7 +277,7 @@ class slow_peak_current extends slow_test_base;
     plat_limit = int'(1.5 * maxfull);
     if (plat_limit > 65535) plat_limit = 65535;
     foreach (rail_limit[d]) begin
-      wr(slow_dom_addr(d, SlowDomPeakLimit), 16'hFFFF);
+      wr(dom_addr(d, DomPeakLimit), 16'hFFFF);
       rail_limit[d] = plat_limit;
     end
     env.platform.set_limits('1, cur_t'(plat_limit));

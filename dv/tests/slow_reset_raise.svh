@@ -45,7 +45,7 @@ class slow_reset_raise extends slow_test_base;
     rd(RegStatus, v);
     check(!v[StatusDvfsActive], {what, ": STATUS.DVFS_ACTIVE high after reset"});
     for (int d = 0; d < MaxDomains; d++) begin
-      rd(slow_dom_addr(d, SlowDomThermRatio), v);
+      rd(dom_addr(d, DomThermRatio), v);
       check(v[13:0] == 14'h0810, $sformatf(
             "%s: domain %0d THERM_RATIO 0x%0h after reset", what, d, v));
     end
@@ -94,7 +94,7 @@ class slow_reset_raise extends slow_test_base;
     // Reset while the clock of a raise to 45 locks, floor request held
     progress(
         "case 2: reset while the clock of a floor-forced raise to 45 locks, PROCHOT held across the reset");
-    for (int d = 0; d < MaxDomains; d++) wr(slow_dom_addr(d, SlowDomThermRatio), (45 << 8) | 16);
+    for (int d = 0; d < MaxDomains; d++) wr(dom_addr(d, DomThermRatio), (45 << 8) | 16);
     env.platform.set_prochot(1'b1, 500);
     forever begin
       @(posedge env.vif.clk);

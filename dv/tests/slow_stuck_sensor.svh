@@ -71,7 +71,7 @@ class slow_stuck_sensor extends slow_test_base;
     wr(RegStuck, (stuck_delta << 16) | stuck_buckets);
     wr(RegDispatchLevels, (4 << 8) | 15);
     set_weights(est, 1024, 10);
-    wr(slow_sensor_addr(25), 32'h8000_0000 | (32'hE00 << 16) | 32'hC00);
+    wr(sensor_addr(25), 32'h8000_0000 | (32'hE00 << 16) | 32'hC00);
     foreach (env.cg[d]) env.cg[d].lock_cycles = lock;
     env.evt_window = 200;
     enable_dvfs();

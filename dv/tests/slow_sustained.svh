@@ -2,7 +2,6 @@
 
 `include "pwr_common.svh"
 
-localparam logic [15:0] SustSensorBase = 16'h0100;
 
 class slow_sustained extends pwr_test_base;
   localparam int unsigned IrqSustBit = 5;
@@ -197,10 +196,10 @@ class slow_sustained extends pwr_test_base;
     bit any_active = 1'b0;
     for (int unsigned d = 0; d < MaxDomains; d++) begin
       longint unsigned want = have_cap[d] ? exp_cap[d] : cap_max[d];
-      rd(pwr_dom_addr(d, DomCap), data);
+      rd(dom_addr(d, DomCap), data);
       check(data[23:0] == want, $sformatf(
             "%s: domain %0d CAP reads %0d, expected %0d", what, d, data[23:0], want));
-      rd(pwr_dom_addr(d, DomFlags), data);
+      rd(dom_addr(d, DomFlags), data);
       check(data[1] == exp_active[d], $sformatf(
             "%s: domain %0d FLAGS.SUST_ACTIVE %0d, expected %0d", what, d, data[1], exp_active[d]));
       any_active |= exp_active[d];
@@ -229,7 +228,7 @@ class slow_sustained extends pwr_test_base;
 
   task automatic dom_wr(int unsigned d, logic [15:0] offset, longint unsigned value);
     writing = 1'b1;
-    wr(pwr_dom_addr(d, offset), 32'(value));
+    wr(dom_addr(d, offset), 32'(value));
     env.wait_cycles(2);
     case (offset)
       DomSustLimit: sust_limit[d] = value;
@@ -282,7 +281,7 @@ class slow_sustained extends pwr_test_base;
     // Voltage codes follow the ratio once DVFS runs; sensors masked so no thermal limit acts
     for (int r = 0; r < 64; r++) wr(vf_addr(r), (r < 8) ? 0 : ((r >= 59) ? 255 : (r - 8) * 5));
     wr(RegVfGuard, 0);
-    for (int s = 0; s < 32; s++) wr(16'(SustSensorBase + 4 * s), 32'h8E00_0C00);
+    for (int s = 0; s < 32; s++) wr(16'(SensorBase + 4 * s), 32'h8E00_0C00);
 
     // Short buckets, loaded together with the short timebase
     progress(

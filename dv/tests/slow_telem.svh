@@ -180,7 +180,7 @@ class slow_telem extends slow_test_base;
 
     // Constant conditions: peak throttle on domain 6, thermal warn on domain 5
     progress("domain 6 held throttled by a peak limit of 1, domain 5 held at warn");
-    wr(slow_dom_addr(6, SlowDomPeakLimit), 1);
+    wr(dom_addr(6, DomPeakLimit), 1);
     for (int s = 20; s < 24; s++) env.therm[s].force_code = 3200;
     wait_periods(1);
     env.wait_cycles(2 * window);
@@ -199,7 +199,7 @@ class slow_telem extends slow_test_base;
       begin
         for (int n = 0; n < 6; n++) begin
           env.wait_cycles($urandom_range(300, 1500));
-          wr(slow_dom_addr(7, SlowDomPeakLimit), (n % 2 == 0) ? 1 : 16'hFFFF);
+          wr(dom_addr(7, DomPeakLimit), (n % 2 == 0) ? 1 : 16'hFFFF);
         end
       end
       begin

@@ -85,7 +85,7 @@ class slow_thermal_trip extends slow_test_base;
     start();
     wr(RegDispatchLevels, (4 << 8) | 15);
     for (int s = 4 * dom; s < 4 * dom + 4; s++) begin
-      wr(slow_sensor_addr(s), (trip_thr << 16) | warn_thr);
+      wr(sensor_addr(s), (trip_thr << 16) | warn_thr);
       env.therm[s].tau_cycles = 4000.0;
     end
     foreach (env.cg[d]) env.cg[d].lock_cycles = lock;
