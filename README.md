@@ -150,12 +150,19 @@ missed target or a weakness found by a test, a probe or reasoning.
 - The invariant monitor disarms when management raises a V/F table entry
   above a domain's present rail while DVFS is disabled. The rail is then
   below the new table minimum until the next enable raises it.
+- After a reset each domain waits until the regulator and clock acknowledges
+  have been low for HS_TIMEOUT cycles before its first handshake, so a peer
+  that completes a request cut by the reset is not taken for the new one. A
+  peer that completes such a request later than that can still be mistaken
+  for the resynchronization acknowledge. The specification requires peers to
+  abandon a request whose req falls first.
+- In a reduced build with fewer than eight partitions, the allocator counts a
+  core whose map entry names a partition that does not exist as a member of
+  it (seen by the formal harness). The full-size build cannot reach this.
 - The unit testbenches of the current limiter, thermal unit, PI loops,
   sequencer and droop path were written with their models by the designers of
   those units, not by an independent verifier. The top-level tests are
   independent.
-- The testbench keeps three copies of the register addresses (environment,
-  power-path tests and slow-path tests).
 - The synthesized design is 385,330 cells (about 52,000 um2 before
   placement), almost four times the 100,000 cells the plan expected. The
   estimator (83,810 cells), allocator (79,470) and configuration unit
