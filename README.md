@@ -164,7 +164,8 @@ missed target or a weakness found by a test, a probe or reasoning.
   those units, not by an independent verifier. The top-level tests are
   independent.
 - The synthesized design is 385,330 cells (about 52,000 um2 before
-  placement), almost four times the 100,000 cells the plan expected. The
+  placement), almost four times the estimate of about 100,000 cells in the
+  Kaimai-PCC architecture (Memories and budgets). The
   estimator (83,810 cells), allocator (79,470) and configuration unit
   (59,007, every table on flops) are the largest, measured by `make synth`.
 - `make synth` times data pins only. Recovery and removal checks and the
