@@ -12,9 +12,7 @@ TB_OBJ     := $(BUILD)/tb
 TB_BIN     := $(TB_OBJ)/Vkpc_tb
 PYTHON     ?= python3
 
-VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 \
-	--x-assign unique --x-initial unique -j $(JOBS) \
-	-CFLAGS "-O1 -march=x86-64" 
+VERILATOR_SIM_FLAGS := -f dv/scripts/verilator_sim.f -j $(JOBS)
 
 .PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal test test-unit test-ref test-top test-models tb clean
 
@@ -61,7 +59,7 @@ test-ref:
 
 tb: $(TB_BIN)
 
-$(TB_BIN): $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) $(TB_F) $(REF_F)
+$(TB_BIN): $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) $(TB_F) $(REF_F) dv/scripts/verilator_sim.f
 	@mkdir -p $(TB_OBJ)
 	verilator $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(REF_F) -f $(TB_F) --top-module kpc_tb -Mdir $(TB_OBJ) -o Vkpc_tb
 

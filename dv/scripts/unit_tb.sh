@@ -10,9 +10,7 @@ shift 3
 mkdir -p "$out"
 
 echo "build: tb_$name in $out"
-verilator --binary --timing --assert -Wno-fatal -j 4 -O2 \
-  --x-assign unique --x-initial unique \
-  -CFLAGS "-O1 -march=x86-64" \
+verilator -f "$(dirname "$0")/verilator_sim.f" -j 4 \
   -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
   "$@" > "$out/build.log" 2>&1 ||
   {

@@ -24,8 +24,7 @@ for entry in "${benches[@]}"; do
     sources+=("$rtl/$file")
   done
   echo "sim: build $bench"
-  if ! verilator --binary --timing --assert -Wno-fatal -j 4 -O2 \
-    --x-assign unique --x-initial unique -CFLAGS "-O1 -march=x86-64" \
+  if ! verilator -f "$root/dv/scripts/verilator_sim.f" -j 4 \
     -Mdir "$out/$bench" -o V$bench --top-module "$bench" \
     "${sources[@]}" "$here/$bench.sv" >"$out/$bench.build.log" 2>&1; then
     tail -n 20 "$out/$bench.build.log"
