@@ -75,7 +75,6 @@ module kpc_cfg
   localparam int unsigned NE = Cfg.NumEvents;
   localparam int unsigned DataW = AxiDataW;
   localparam int unsigned StrbW = AxiDataW / 8;
-  localparam int unsigned TimeW = 16;
   localparam int unsigned GlobWords = 35;
   localparam int unsigned DomWords = 14;
   localparam int unsigned PageWords = 10;

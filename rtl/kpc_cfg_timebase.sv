@@ -3,8 +3,7 @@
 module kpc_cfg_timebase
   import kpc_pkg::*;
 #(
-    parameter kpc_cfg_t Cfg = KpcDefaultCfg,
-    localparam int unsigned TimeW = 16
+    parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,

@@ -31,7 +31,6 @@ module kpc_pi
   localparam int unsigned PartCntW = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned GrantW = PwrCoreW + CoreCntW;
   localparam int unsigned ErrW = PwrW + 1;
-  localparam int unsigned GainW = 16;
   localparam int unsigned ProdW = GainW + 1 + ErrW;
   localparam int unsigned LoopW = 20;
   localparam int unsigned TermW = 19;

@@ -70,6 +70,16 @@ package kpc_pkg;
   localparam int unsigned RecipW = 25;  // 2^24 / period windows
   localparam int unsigned CounterW = 32;
 
+  // Register field widths
+  localparam int unsigned TimeW = 16;  // timebase, intervals, hold times, timeouts
+  localparam int unsigned GainW = 16;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned PartWeightW = 8;
+  localparam int unsigned HeadroomW = 8;
+  localparam int unsigned BucketCountW = 8;
+  localparam int unsigned SustWindowW = 7;  // 1 to 64 buckets
+  localparam int unsigned PartCountW = 4;  // 1 to 8 partitions in use
+
   typedef logic [PwrCoreW-1:0] pwr_core_t;
   typedef logic [PwrW-1:0] pwr_t;
   typedef logic [EnergyW-1:0] energy_t;
@@ -85,6 +95,14 @@ package kpc_pkg;
   typedef logic [ThrCountW-1:0] thr_count_t;
   typedef logic [RecipW-1:0] recip_t;
   typedef logic [CounterW-1:0] counter_t;
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [GainW-1:0] gain_t;
+  typedef logic [ShiftW-1:0] shift_t;
+  typedef logic [PartWeightW-1:0] part_weight_t;
+  typedef logic [HeadroomW-1:0] headroom_t;
+  typedef logic [BucketCountW-1:0] bucket_count_t;
+  typedef logic [SustWindowW-1:0] sust_window_t;
+  typedef logic [PartCountW-1:0] part_count_t;
   typedef logic [CoreIdxW-1:0] core_idx_t;
   typedef logic [DomIdxW-1:0] dom_idx_t;
   typedef logic [PartIdxW-1:0] part_idx_t;
@@ -247,40 +265,40 @@ package kpc_pkg;
     logic                      guard_en;
     policy_e                   policy;
     action_e                   action;
-    logic [3:0]                parts_in_use;
-    logic [15:0]               window_cycles;
-    logic [15:0]               period_windows;
-    logic [15:0]               bucket_windows;
+    part_count_t               parts_in_use;
+    time_t                     window_cycles;
+    time_t                     period_windows;
+    time_t                     bucket_windows;
     pwr_t                      socket_limit;
-    logic [15:0]               kp;
-    logic [15:0]               ki;
-    logic [4:0]                gain_shift;
+    gain_t                     kp;
+    gain_t                     ki;
+    shift_t                    gain_shift;
     ratio_t                    floor_ratio;
     ratio_t                    ceil_ratio;
     pwr_core_t                 guard_margin;
     vcode_t                    vf_guard;
-    logic [15:0]               hs_timeout;
+    time_t                     hs_timeout;
     logic [NumLevels-1:0][DispW-1:0] droop_disp;
-    logic [15:0]               ramp_interval;
-    logic [15:0]               stagger_interval;
+    time_t                     ramp_interval;
+    time_t                     stagger_interval;
     disp_t                     wake_level;
     disp_t                     throttle_level;
     pwr_core_t                 idle_thr;
-    logic [4:0]                weight_shift;
-    logic [7:0]                headroom;
+    shift_t                    weight_shift;
+    headroom_t                 headroom;
     temp_t                     therm_hyst;
     temp_t                     sensor_min;
     temp_t                     sensor_max;
-    logic [7:0]                stuck_buckets;
+    bucket_count_t             stuck_buckets;
     pwr_core_t                 stuck_delta;
     cur_t                      peak_hyst;
-    logic [6:0]                sust_window;
+    sust_window_t              sust_window;
     irq_vec_t                  irq_en;
   } glob_regs_t;
 
   // Per-domain registers
   typedef struct packed {
-    logic [15:0]                         hold_time;
+    time_t                               hold_time;
     level_t                              prop_ceil;
     logic [NumLevels-2:0][CountW-1:0]    droop_thr;
     logic [CountW-1:0]                   droop_hyst;
@@ -295,7 +313,7 @@ package kpc_pkg;
   // Per-partition registers (active copies)
   typedef struct packed {
     pwr_t       demand;
-    logic [7:0] weight;
+    part_weight_t weight;
     pwr_t       guarantee;
     pwr_t       cap;
     part_idx_t  rank;
