@@ -18,6 +18,10 @@ module kpc_alloc
     input  logic                            avg_valid_i,
     input  pwr_core_t  [  Cfg.NumCores-1:0] core_avg_i,
     input  pwr_t       [Cfg.NumDomains-1:0] dom_cap_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  pwr_t       [Cfg.NumDomains-1:0] dom_sust_pwr_i,
+    input  pwr_core_t  [  Cfg.NumCores-1:0] core_leak_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                            busy_o,
     output logic                            done_o,
     output pwr_t       [  Cfg.NumParts-1:0] part_budget_o,

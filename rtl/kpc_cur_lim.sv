@@ -16,6 +16,7 @@ module kpc_cur_lim
     output logic       [Cfg.NumDomains-1:0] peak_thr_o,
     output logic       [Cfg.NumDomains-1:0] sust_active_o,
     output pwr_t       [Cfg.NumDomains-1:0] dom_cap_o,
+    output pwr_t       [Cfg.NumDomains-1:0] dom_sust_pwr_o,
     output cur_t       [Cfg.NumDomains-1:0] dom_cur_o
 );
 
@@ -100,6 +101,9 @@ module kpc_cur_lim
       .dom_cap_o       (dom_cap_o),
       .sust_active_o   (sust_active_o)
   );
+
+  // Guarantee ceiling, open until the sustained unit forms it
+  assign dom_sust_pwr_o = '1;
 
   // Either check throttles the domain
   assign peak_thr_o = rail_thr | {ND{sock_thr}};

@@ -20,6 +20,7 @@ module kpc_pwr_est
     // Per-estimate record
     output est_rec_t                                            est_o,
     output pwr_core_t   [  Cfg.NumCores-1:0]                    core_est_o,
+    output pwr_core_t   [  Cfg.NumCores-1:0]                    core_leak_o,
     output logic        [  Cfg.NumCores-1:0]                    idle_o,
     output logic        [  Cfg.NumCores-1:0]                    overrun_o,
     // Window sums
@@ -330,6 +331,11 @@ module kpc_pwr_est
 
   assign est_o      = est_q;
   assign core_est_o = core_est_q;
+
+  // Latest leakage of each core, its total less its dynamic part
+  for (genvar c = 0; c < NC; c++) begin : g_core_leak
+    assign core_leak_o[c] = core_est_q[c] - dyn_last_q[c];
+  end
   assign idle_o     = idle_q;
   assign overrun_o  = overrun_q;
 

@@ -79,6 +79,7 @@ module kpc_top
   // Estimation
   est_rec_t                      est;
   pwr_core_t    [NC-1:0]         core_est;
+  pwr_core_t    [NC-1:0]         core_leak;
   logic         [NC-1:0]         idle;
   logic         [NC-1:0]         overrun;
   logic                          win_valid;
@@ -93,6 +94,7 @@ module kpc_top
   logic         [ND-1:0]         peak_thr;
   logic         [ND-1:0]         sust_active;
   pwr_t         [ND-1:0]         dom_cap;
+  pwr_t         [ND-1:0]         dom_sust_pwr;
   cur_t         [ND-1:0]         dom_cur;
   temp_t        [NS-1:0]         temp;
   logic         [NS-1:0]         warn;
@@ -255,6 +257,7 @@ module kpc_top
       .socket_pwr_o  (socket_pwr),
       .avg_valid_o   (avg_valid),
       .core_avg_o    (core_avg),
+      .core_leak_o   (core_leak),
       .part_avg_o    (part_avg)
   );
 
@@ -272,6 +275,7 @@ module kpc_top
       .peak_thr_o      (peak_thr),
       .sust_active_o   (sust_active),
       .dom_cap_o       (dom_cap),
+      .dom_sust_pwr_o  (dom_sust_pwr),
       .dom_cur_o       (dom_cur)
   );
 
@@ -308,6 +312,8 @@ module kpc_top
       .avg_valid_i     (avg_valid),
       .core_avg_i      (core_avg),
       .dom_cap_i       (dom_cap),
+      .dom_sust_pwr_i  (dom_sust_pwr),
+      .core_leak_i     (core_leak),
       .busy_o          (alloc_busy),
       .done_o          (alloc_done),
       .part_budget_o   (part_budget),
