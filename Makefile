@@ -14,7 +14,7 @@ PYTHON     ?= python3
 
 VERILATOR_SIM_FLAGS := -f dv/scripts/verilator_sim.f -j $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal test test-unit test-ref test-top test-models tb clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal mutants test test-unit test-ref test-top test-models tb clean
 
 all: lint test elab
 
@@ -75,6 +75,10 @@ test-models:
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 	bash dv/formal/sim/run.sh $(BUILD)/formal/sim
+
+## mutants: each row of dv/mutants/mutants.tsv on its own copy, against its catching test
+mutants:
+	MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh $(BUILD)/mutants
 
 ## synth: full-size synthesis with the OpenROAD flow on ASAP7, timed at the slow corner
 synth:
