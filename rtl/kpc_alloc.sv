@@ -69,6 +69,7 @@ module kpc_alloc
   pwr_t [NP-1:0] dmin_g_q;
   pwr_t [NP-1:0] dmin_cap_q;
   pwr_t [NP-1:0] floor_claim_q;
+  logic [NC-1:0] member;
   logic [NC-1:0] member_q;
   logic map_error_q;
   logic [NP-1:0] in_use;
@@ -150,6 +151,13 @@ module kpc_alloc
     end
   end
 
+  // A reduced build has no partition at or above NP, so such an entry maps nowhere
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      member[c] = (int'(core_map_i[c]) < int'(glob_i.parts_in_use)) && (int'(core_map_i[c]) < NP);
+    end
+  end
+
   // Sample the platform limit at the strobe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,8 +187,8 @@ module kpc_alloc
           demand_q[p] <= (in_use[p] && has_core[p]) ? part_i[p].demand : '0;
         end
         for (int c = 0; c < NC; c++) begin
-          member_q[c] <= (int'(core_map_i[c]) < int'(glob_i.parts_in_use));
-          if (int'(core_map_i[c]) >= int'(glob_i.parts_in_use)) begin
+          member_q[c] <= member[c];
+          if (!member[c]) begin
             map_error_q <= 1'b1;
           end
         end

@@ -121,7 +121,11 @@ cycle S. The allocator reads its inputs as follows.
 The socket limit is L = min(``socket_limit``, ``plat_pwr_limit_i``).
 
 Partition p is in use when p < ``parts_in_use``. A core belongs to partition p
-when ``core_map_i[c]`` = p and p is in use. The effective demand of partition
+when ``core_map_i[c]`` = p and p is in use. A build with fewer than eight
+partitions (``Cfg.NumParts`` < 8) has no partition at or above
+``Cfg.NumParts``, so a core whose map entry names one belongs to no partition,
+whatever ``parts_in_use`` holds. It is treated like a core mapped to a
+partition not in use. The effective demand of partition
 p is its DEMAND register if p is in use and at least one core belongs to it,
 and 0 otherwise. Below, d_p is the effective demand, g_p the guarantee, k_p
 the cap and w_p the 8-bit weight.
@@ -344,9 +348,9 @@ Status
      - Sum of the guaranteed parts of domain d > its cap in the last
        allocation. Changes with ``done_o``.
    * - ``map_error_o``
-     - A core is mapped to a partition >= ``parts_in_use`` in the last
-       allocation. Changes with ``done_o``. Such a core gets budget 0 and adds
-       nothing to any partition.
+     - A core is mapped to a partition >= ``parts_in_use`` or >=
+       ``Cfg.NumParts`` in the last allocation. Changes with ``done_o``. Such
+       a core gets budget 0 and adds nothing to any partition.
 
 All three hold their value until the next ``done_o``. They are 0 after reset.
 

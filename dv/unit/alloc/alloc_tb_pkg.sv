@@ -3,10 +3,32 @@
 package alloc_tb_pkg;
   import kpc_pkg::*;
 
-  localparam int NP = 8;
-  localparam int NC = 32;
-  localparam int ND = 8;
-  localparam int CPD = 4;
+  // Full size, or the reduced size of the proofs and the layout with ALLOC_REDUCED
+`ifdef ALLOC_REDUCED
+  localparam kpc_cfg_t TbCfg = '{
+      NumCores: 8,
+      NumDomains: 2,
+      CoresPerDomain: 4,
+      NumParts: 2,
+      NumEvents: 16,
+      NumTaps: 63,
+      NumSensors: 8,
+      BootRatio: 20,
+      WindowCycles: 400,
+      PeriodWindows: 100,
+      BucketWindows: 1000,
+      DispatchReset: 15,
+      RingDepth: 64
+  };
+`else
+  localparam kpc_cfg_t TbCfg = KpcDefaultCfg;
+`endif
+
+  localparam int NP = TbCfg.NumParts;
+  localparam int NC = TbCfg.NumCores;
+  localparam int ND = TbCfg.NumDomains;
+  localparam int CPD = TbCfg.CoresPerDomain;
+  localparam bit FullSize = (NP == MaxParts) && (NC == MaxCores);
   localparam int CoreMax = 65535;
   localparam int PwrMax = 24'hFFFFFF;
   localparam int BoundCycles = 2000;
@@ -93,6 +115,8 @@ package alloc_tb_pkg;
       int g_style;
       int cap_style;
       parts_in_use = range(1, NP);
+      // Let a reduced build see a register value beyond its partitions now and then
+      if (!FullSize && range(0, 7) == 0) parts_in_use = range(NP + 1, MaxParts);
       policy = range(0, 2);
       limit_w = range(20, 500);
       socket_limit = limit_w * 1024 + range(0, 1023);
@@ -144,7 +168,7 @@ package alloc_tb_pkg;
         case (range(
             0, 15
         ))
-          0: core_map[c] = range(0, NP - 1);
+          0: core_map[c] = range(0, MaxParts - 1);
           default: core_map[c] = range(0, parts_in_use - 1);
         endcase
         case (range(
@@ -282,8 +306,9 @@ package alloc_tb_pkg;
         has_core[p] = 0;
         e.count[p]  = 0;
       end
+      // A core belongs to an existing partition in use, whatever the register says beyond NP
       for (int c = 0; c < NC; c++) begin
-        e.member[c] = (cs.core_map[c] < cs.parts_in_use);
+        e.member[c] = (cs.core_map[c] < cs.parts_in_use) && (cs.core_map[c] < NP);
         if (!e.member[c]) e.map_error = 1;
         else begin
           has_core[cs.core_map[c]] = 1;
@@ -326,7 +351,8 @@ package alloc_tb_pkg;
       if (cs.policy == 1) begin
         real rest;
         rest = budget;
-        for (int r = 0; r < NP; r++) begin
+        // Ranks run to 7 whatever the number of partitions
+        for (int r = 0; r < MaxParts; r++) begin
           for (int p = 0; p < NP; p++) begin
             if (cs.rank[p] == r) begin
               real u;

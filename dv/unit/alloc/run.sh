@@ -1,13 +1,31 @@
 #!/usr/bin/env bash
-# Build and run the allocator unit testbench on fixed seeds
+# Build and run the allocator unit testbench on fixed seeds, at full and reduced size
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 here=$root/dv/unit/alloc
-exec bash "$root/dv/scripts/unit_tb.sh" alloc "${1:-$root/build/unit/alloc}" "${SEEDS:-1 7 42}" \
-  "$root/rtl/kpc_pkg.sv" \
-  "$root/rtl/kpc_alloc_search.sv" \
-  "$root/rtl/kpc_alloc_claim.sv" \
-  "$root/rtl/kpc_alloc_core.sv" \
-  "$root/rtl/kpc_alloc_dom.sv" \
-  "$root/rtl/kpc_alloc.sv" \
-  "$here/alloc_tb_pkg.sv" \
+out=${1:-$root/build/unit/alloc}
+sources=(
+  "$root/rtl/kpc_pkg.sv"
+  "$root/rtl/kpc_alloc_search.sv"
+  "$root/rtl/kpc_alloc_claim.sv"
+  "$root/rtl/kpc_alloc_core.sv"
+  "$root/rtl/kpc_alloc_dom.sv"
+  "$root/rtl/kpc_alloc.sv"
+  "$here/alloc_tb_pkg.sv"
   "$here/tb_alloc.sv"
+)
+
+echo "alloc: full size"
+bash "$root/dv/scripts/unit_tb.sh" alloc "$out/full" "${SEEDS:-1 7 42}" "${sources[@]}"
+full=$?
+echo "alloc: reduced size"
+bash "$root/dv/scripts/unit_tb.sh" alloc "$out/reduced" "${SEEDS:-1 7 42}" \
+  +define+ALLOC_REDUCED "${sources[@]}"
+reduced=$?
+
+# Give one verdict for both sizes
+if [ $full -eq 0 ] && [ $reduced -eq 0 ]; then
+  echo "TEST PASSED"
+  exit 0
+fi
+echo "TEST FAILED"
+exit 1

@@ -28,7 +28,7 @@ module tb_alloc;
   logic                map_error;
 
   kpc_alloc #(
-      .Cfg(KpcDefaultCfg)
+      .Cfg(TbCfg)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_ni),
@@ -302,6 +302,35 @@ module tb_alloc;
     end
   endtask
 
+  // Map entries naming partitions that a reduced build does not have
+  task automatic test_missing_partition();
+    for (int n = 0; n < 2; n++) begin
+      alloc_case cs;
+      cs = new($sformatf("missing_partition_%0d", n));
+      cs.parts_in_use = (n == 0) ? NP : MaxParts;
+      cs.socket_limit = 100 * 1024;
+      for (int p = 0; p < NP; p++) begin
+        cs.demand[p] = 20 * 1024;
+        cs.guarantee[p] = 5 * 1024;
+      end
+      for (int c = 0; c < NC; c++) begin
+        cs.core_map[c] = (c < NC / 2) ? c % NP : NP + c % (MaxParts - NP);
+        cs.core_avg[c] = 4 * 1024;
+      end
+      run_and_compare(cs);
+      sb.check(map_error == 1'b1, $sformatf("%s: map_error_o clear", cs.name));
+      for (int c = NC / 2; c < NC; c++) begin
+        sb.check(core_budget[c] == '0, $sformatf(
+                 "%s: core %0d mapped to missing partition %0d has budget %0d",
+                 cs.name,
+                 c,
+                 cs.core_map[c],
+                 core_budget[c]
+                 ));
+      end
+    end
+  endtask
+
   // Cycle counts of the stated schedule
   task automatic test_schedule();
     int expected[4];
@@ -400,12 +429,16 @@ module tb_alloc;
     rst_ni = 1'b1;
     repeat (2) @(negedge clk);
 
-    $display("alloc: directed cases");
+    $display("alloc: directed cases, %0d partitions, %0d cores", NP, NC);
     test_exact_guarantees();
+`ifndef ALLOC_REDUCED
     test_hard_cap_floor();
     test_domain_guarantee();
     test_domain_oversub();
     test_schedule();
+`else
+    test_missing_partition();
+`endif
     test_floor_extremes();
     test_cap_disabled();
     for (int n = 0; n < 4; n++) test_reset_mid_run(n);
