@@ -18,8 +18,8 @@ module kpc_alloc
     input  logic                            avg_valid_i,
     input  pwr_core_t  [  Cfg.NumCores-1:0] core_avg_i,
     input  pwr_t       [Cfg.NumDomains-1:0] dom_cap_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  pwr_t       [Cfg.NumDomains-1:0] dom_sust_pwr_i,
+    // verilator lint_off UNUSEDSIGNAL
     input  pwr_core_t  [  Cfg.NumCores-1:0] core_leak_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                            busy_o,
@@ -65,6 +65,7 @@ module kpc_alloc
   pwr_t plat_limit_q;
   pwr_t limit_q;
   pwr_t [ND-1:0] dom_cap_q;
+  pwr_t [ND-1:0] dom_sust_q;
   pwr_t [NP-1:0] demand_q;
   pwr_t [NP-1:0] dmin_g_q;
   pwr_t [NP-1:0] dmin_cap_q;
@@ -172,6 +173,7 @@ module kpc_alloc
     if (!rst_ni) begin
       limit_q       <= '0;
       dom_cap_q     <= '0;
+      dom_sust_q    <= '0;
       demand_q      <= '0;
       member_q      <= '0;
       map_error_q   <= 1'b0;
@@ -182,6 +184,7 @@ module kpc_alloc
       if (state_q == StSetupLimit) begin
         limit_q     <= (glob_i.socket_limit < plat_limit_q) ? glob_i.socket_limit : plat_limit_q;
         dom_cap_q   <= dom_cap_i;
+        dom_sust_q  <= dom_sust_pwr_i;
         map_error_q <= 1'b0;
         for (int p = 0; p < NP; p++) begin
           demand_q[p] <= (in_use[p] && has_core[p]) ? part_i[p].demand : '0;
@@ -432,6 +435,7 @@ module kpc_alloc
       .guar_i   (core_guar),
       .surplus_i(core_surplus),
       .cap_i    (dom_cap_q),
+      .sust_i   (dom_sust_q),
       .done_o   (dom_done),
       .budget_o (dom_budget),
       .oversub_o(dom_oversub)
@@ -470,6 +474,7 @@ module kpc_alloc
 `ifndef SYNTHESIS
   pwr_t limit_pub_q;
   pwr_t [ND-1:0] cap_pub_q;
+  pwr_t [ND-1:0] sust_pub_q;
   logic [15:0] run_cycles_q;
   logic [PwrW+IdxW:0] part_sum;
   logic [NP-1:0][PwrW+1:0] core_sum;
@@ -481,11 +486,13 @@ module kpc_alloc
     if (!rst_ni) begin
       limit_pub_q  <= '0;
       cap_pub_q    <= '0;
+      sust_pub_q   <= '0;
       run_cycles_q <= '0;
     end else begin
       if ((state_q == StDomain) && dom_done) begin
         limit_pub_q <= limit_q;
         cap_pub_q   <= dom_cap_q;
+        sust_pub_q  <= dom_sust_q;
       end
       if (start) begin
         run_cycles_q <= '0;
@@ -514,7 +521,8 @@ module kpc_alloc
       part_ok[p] = (core_sum[p] <= (PwrW + 2)'(part_budget_o[p]));
     end
     for (int d = 0; d < ND; d++) begin
-      dom_ok[d] = (dom_sum[d] <= (PwrW + 2)'(cap_pub_q[d]));
+      dom_ok[d] = (dom_sum[d] <= (PwrW + 2)'(cap_pub_q[d])) ||
+          (dom_sum[d] <= (PwrW + 2)'(sust_pub_q[d]));
     end
   end
 

@@ -12,6 +12,7 @@ module kpc_alloc_dom
     input  pwr_core_t [  Cfg.NumCores-1:0] guar_i,
     input  pwr_core_t [  Cfg.NumCores-1:0] surplus_i,
     input  pwr_t      [Cfg.NumDomains-1:0] cap_i,
+    input  pwr_t      [Cfg.NumDomains-1:0] sust_i,
     output logic                           done_o,
     output pwr_core_t [  Cfg.NumCores-1:0] budget_o,
     output logic      [Cfg.NumDomains-1:0] oversub_o
@@ -59,20 +60,25 @@ module kpc_alloc_dom
   pwr_core_t [Slots-1:0] d1_guar_q;
   pwr_core_t [Slots-1:0] d1_surplus_q;
   pwr_t d1_cap_q;
+  pwr_t d1_sust_q;
   logic [1:0][PwrCoreW:0] d1_guar_pair_q;
   logic [1:0][PwrCoreW:0] d1_surplus_pair_q;
 
   pwr_core_t [Slots-1:0] d2_guar_q;
   pwr_core_t [Slots-1:0] d2_surplus_q;
   pwr_t d2_cap_q;
+  pwr_t d2_sust_q;
   logic [PwrCoreW+1:0] d2_guar_sum_q;
   logic [PwrCoreW+1:0] d2_surplus_sum_q;
 
   pwr_core_t [Slots-1:0] d3_guar_q;
   pwr_core_t [Slots-1:0] d3_surplus_q;
   pwr_t d3_cap_q;
+  logic [PwrCoreW+1:0] d3_guar_sum_q;
   logic [PwrCoreW+2:0] d3_total_q;
   logic [PwrW:0] d3_room_q;
+  pwr_t d3_guar_limit_q;
+  logic d3_over_q;
 
   mode_e [12:4] mode_q;
   room_t [10:4] budget_q;
@@ -131,8 +137,10 @@ module kpc_alloc_dom
   logic [PwrCoreW:0] b3_sum;
   logic [PwrW:0] remain_diff;
   room_diff_t d10_rest3;
+  pwr_t d2_guar_pwr;
   pwr_t clip_source;
   room_t clip_budget;
+  pwr_t dom_limit;
 
   // Clamp a non-negative difference to the level range
   function automatic room_t clamp_room(input room_diff_t value);
@@ -161,6 +169,7 @@ module kpc_alloc_dom
       d1_guar_q         <= '0;
       d1_surplus_q      <= '0;
       d1_cap_q          <= '0;
+      d1_sust_q         <= '0;
       d1_guar_pair_q    <= '0;
       d1_surplus_pair_q <= '0;
     end else begin
@@ -175,7 +184,8 @@ module kpc_alloc_dom
           d1_surplus_q[k] <= '0;
         end
       end
-      d1_cap_q <= cap_i[dom_t'(dom_q)];
+      d1_cap_q  <= cap_i[dom_t'(dom_q)];
+      d1_sust_q <= sust_i[dom_t'(dom_q)];
       for (int h = 0; h < 2; h++) begin
         logic [PwrCoreW:0] guar_pair;
         logic [PwrCoreW:0] surplus_pair;
@@ -194,36 +204,58 @@ module kpc_alloc_dom
   end
 
   // Domain sums and the room left after the guaranteed parts
+  assign d2_guar_pwr = PwrW'(d2_guar_sum_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d2_guar_q        <= '0;
       d2_surplus_q     <= '0;
       d2_cap_q         <= '0;
+      d2_sust_q        <= '0;
       d2_guar_sum_q    <= '0;
       d2_surplus_sum_q <= '0;
       d3_guar_q        <= '0;
       d3_surplus_q     <= '0;
       d3_cap_q         <= '0;
+      d3_guar_sum_q    <= '0;
       d3_total_q       <= '0;
       d3_room_q        <= '0;
+      d3_guar_limit_q  <= '0;
+      d3_over_q        <= 1'b0;
     end else begin
       d2_guar_q        <= d1_guar_q;
       d2_surplus_q     <= d1_surplus_q;
       d2_cap_q         <= d1_cap_q;
+      d2_sust_q        <= d1_sust_q;
       d2_guar_sum_q    <= {1'b0, d1_guar_pair_q[0]} + {1'b0, d1_guar_pair_q[1]};
       d2_surplus_sum_q <= {1'b0, d1_surplus_pair_q[0]} + {1'b0, d1_surplus_pair_q[1]};
 
       d3_guar_q        <= d2_guar_q;
       d3_surplus_q     <= d2_surplus_q;
       d3_cap_q         <= d2_cap_q;
+      d3_guar_sum_q    <= d2_guar_sum_q;
       d3_total_q       <= {1'b0, d2_guar_sum_q} + {1'b0, d2_surplus_sum_q};
       d3_room_q        <= {1'b0, d2_cap_q} - (PwrW + 1)'(d2_guar_sum_q);
+      d3_guar_limit_q  <= (d2_cap_q < d2_sust_q) ? d2_sust_q : d2_cap_q;
+      d3_over_q        <= (d2_guar_pwr > d2_cap_q) && (d2_guar_pwr > d2_sust_q);
     end
   end
 
-  // Choose what the cap clips
-  assign clip_source = d3_room_q[PwrW] ? d3_cap_q : d3_room_q[PwrW-1:0];
+  // Choose what the cap clips. The guaranteed parts give way only beyond the larger of the cap
+  // and the sustained limit, and the surplus parts get what the cap leaves of them.
+  assign clip_source = d3_over_q ? d3_guar_limit_q : (d3_room_q[PwrW] ? '0 : d3_room_q[PwrW-1:0]);
   assign clip_budget = (|clip_source[PwrW-1:RoomW]) ? RoomMax : clip_source[RoomW-1:0];
+
+  // Bound the grants of the domain
+  always_comb begin
+    if (d3_over_q) begin
+      dom_limit = d3_guar_limit_q;
+    end else if (d3_room_q[PwrW]) begin
+      dom_limit = PwrW'(d3_guar_sum_q);
+    end else begin
+      dom_limit = d3_cap_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,7 +267,7 @@ module kpc_alloc_dom
       if ((PwrW + 1)'(d3_total_q) <= {1'b0, d3_cap_q}) begin
         mode_q[4]  <= ModeKeep;
         d4_value_q <= d3_surplus_q;
-      end else if (!d3_room_q[PwrW]) begin
+      end else if (!d3_over_q) begin
         mode_q[4]  <= ModeSurplus;
         d4_value_q <= d3_surplus_q;
       end else begin
@@ -398,8 +430,8 @@ module kpc_alloc_dom
       b3_dom_q   <= b2_dom_q;
       b3_total_q <= b3_sum[PwrCoreW] ? '1 : b3_sum[PwrCoreW-1:0];
 
-      if (start_i) begin
-        remain_q <= cap_i;
+      if (valid_q[2]) begin
+        remain_q[dom_idx_q[2]] <= dom_limit;
       end
       grant_end_q <= b3_valid_q && b3_last_q && !clear_i;
       if (b3_valid_q) begin

@@ -15,7 +15,8 @@ Every phase hands out budget through a remaining-budget register that starts
 at the phase's budget and is reduced by each grant, and a grant is never larger
 than what remains. The sum of the partition budgets therefore never exceeds the
 socket limit, a partition's core budgets never exceed its budget, and a
-domain's core budgets never exceed its cap, whatever the search found.
+domain's core budgets never exceed the bound that its cap and sustained limit
+set (see Domain caps), whatever the search found.
 
 All power values are unsigned with 1 LSB = 2^-10 W. Partition values are 24
 bits and core values are 16 bits.
@@ -64,6 +65,11 @@ Ports
      - in
      - ``pwr_t``
      - Budget cap of domain d from the current limiter.
+   * - ``dom_sust_pwr_i[d]``
+     - in
+     - ``pwr_t``
+     - Sustained current limit of domain d converted to power at its present
+       voltage, from the current limiter.
    * - ``busy_o``
      - out
      - ``logic``
@@ -87,7 +93,8 @@ Ports
    * - ``dom_oversub_o[d]``
      - out
      - ``logic``
-     - The guaranteed parts of domain d exceeded its cap. Level, reset value 0.
+     - The guaranteed parts of domain d exceeded its cap and its sustained
+       limit. Level, reset value 0.
    * - ``map_error_o``
      - out
      - ``logic``
@@ -112,7 +119,7 @@ cycle S. The allocator reads its inputs as follows.
        ``core_map_i``
      - Active copies, from cycle S+1 on. They change only at the next
        strobe.
-   * - ``dom_cap_i``
+   * - ``dom_cap_i``, ``dom_sust_pwr_i``
      - In cycle S+1, held for the whole allocation.
    * - ``core_avg_i``, ``glob_i.headroom``
      - In the NumCores/4 cycles after the first ``avg_valid_i`` pulse seen in
@@ -301,11 +308,17 @@ Domain caps
 ~~~~~~~~~~~
 
 Each domain d contains the cores d*4 to d*4+3. Let Q be the sum of their
-guaranteed parts, T the sum of their totals and C = ``dom_cap_i[d]``.
+guaranteed parts, T the sum of their totals, C = ``dom_cap_i[d]`` and
+S = ``dom_sust_pwr_i[d]``. The cap C follows the sustained-current allowance
+of the present bucket and can fall well below S after a burst. The guaranteed
+parts give way only to the larger of the two, G = max(C, S), so one tenant's
+burst never takes another tenant's guarantee while the guarantees fit the
+rail's sustained limit. The surplus parts get what C leaves after the
+guaranteed parts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 30
+   :widths: 22 48 30
 
    * - Case
      - Core budget
@@ -313,24 +326,25 @@ guaranteed parts, T the sum of their totals and C = ``dom_cap_i[d]``.
    * - T <= C
      - t_c
      - 0
-   * - Q <= C < T
+   * - T > C, Q <= G
      - q_c + min(s_c, mu), mu the integer water level of the s_c with
-       budget C - Q
+       budget max(0, C - Q)
      - 0
-   * - C < Q
-     - min(q_c, mu), mu the integer water level of the q_c with budget C
+   * - Q > G
+     - min(q_c, mu), mu the integer water level of the q_c with budget G
      - 1
 
-The integer water level of values v_i with budget R is the largest integer mu
-with sum min(v_i, mu) <= R. It is computed in closed form: with the four
-values sorted ascending and prefix sums S_k of the k smallest, mu is the
-largest of floor((R - S_k) / (4 - k)) over k = 0 to 3 with S_k <= R. The
-division by 3 is a multiply by 349526 and a shift by 20, exact for the
-clamped operand range (below 2^18). The guaranteed parts of a domain are kept
-before any surplus, so one tenant's load on a shared rail never takes another
-tenant's guarantee. Budget removed by a cap is not offered to any other core
-in that period. The final grants also pass through a remaining-budget register
-per domain that starts at C.
+The domain's core budgets therefore add up to at most C, or to Q when the
+guarantees alone exceed C but fit G, or to G when they exceed G. When C >= Q
+the first two rows are the cap rule without S. The integer water level of
+values v_i with budget R is the largest integer mu with sum min(v_i, mu) <= R.
+It is computed in closed form: with the four values sorted ascending and
+prefix sums S_k of the k smallest, mu is the largest of floor((R - S_k) /
+(4 - k)) over k = 0 to 3 with S_k <= R. The division by 3 is a multiply by
+349526 and a shift by 20, exact for the clamped operand range (below 2^18).
+Budget removed by a cap is not offered to any other core in that period. The
+final grants also pass through a remaining-budget register per domain that
+starts at the bound of its case (C, max(C, Q) or G).
 
 Status
 ------
@@ -345,7 +359,7 @@ Status
      - Sum of the floor claims > L in the last allocation. Changes with
        ``done_o``.
    * - ``dom_oversub_o[d]``
-     - Sum of the guaranteed parts of domain d > its cap in the last
+     - Sum of the guaranteed parts of domain d > max(C, S) in the last
        allocation. Changes with ``done_o``.
    * - ``map_error_o``
      - A core is mapped to a partition >= ``parts_in_use`` or >=
@@ -463,7 +477,8 @@ Collisions and special cases
    * - Period strobe while busy (the timebase minimum prevents it)
      - The running allocation is abandoned without ``done_o`` and a new one
        starts. An assertion flags it.
-   * - ``plat_pwr_limit_i`` or ``dom_cap_i`` change during an allocation
+   * - ``plat_pwr_limit_i``, ``dom_cap_i`` or ``dom_sust_pwr_i`` change
+       during an allocation
      - No effect until the next allocation.
    * - Partition not in use, or with no core
      - Budget 0, and every core mapped to it gets budget 0.

@@ -53,6 +53,7 @@ package alloc_tb_pkg;
     int core_avg[NC];
     int headroom;
     int dom_cap[ND];
+    int dom_sust[ND];
     int avg_delay;
     bit stale_avg;
     bit drop_cap_en;
@@ -84,7 +85,10 @@ package alloc_tb_pkg;
         core_map[c] = c % NP;
         core_avg[c] = 0;
       end
-      foreach (dom_cap[d]) dom_cap[d] = PwrMax;
+      foreach (dom_cap[d]) begin
+        dom_cap[d]  = PwrMax;
+        dom_sust[d] = PwrMax;
+      end
     endfunction
 
     // Print the case so that a failure can be reproduced by hand
@@ -101,7 +105,9 @@ package alloc_tb_pkg;
       for (int c = 0; c < NC; c++) begin
         $display("  core %0d: partition %0d average %0d", c, core_map[c], core_avg[c]);
       end
-      for (int d = 0; d < ND; d++) $display("  domain %0d: cap %0d", d, dom_cap[d]);
+      for (int d = 0; d < ND; d++) begin
+        $display("  domain %0d: cap %0d sustained %0d", d, dom_cap[d], dom_sust[d]);
+      end
     endfunction
 
     // Draw a value in [lo, hi]
@@ -190,6 +196,15 @@ package alloc_tb_pkg;
           2: dom_cap[d] = range(0, 40 * 1024);
           default: dom_cap[d] = range(20 * 1024, 120 * 1024);
         endcase
+        case (range(
+            0, 4
+        ))
+          0: dom_sust[d] = PwrMax;
+          1: dom_sust[d] = dom_cap[d];
+          2: dom_sust[d] = range(0, 40 * 1024);
+          default: dom_sust[d] = dom_cap[d] + range(0, 40 * 1024);
+        endcase
+        if (dom_sust[d] > PwrMax) dom_sust[d] = PwrMax;
       end
 
       case (range(
@@ -434,9 +449,13 @@ package alloc_tb_pkg;
         end
       end
 
+      // Guaranteed parts yield only beyond the larger of cap and sustained limit, surplus parts
+      // get what the cap leaves
       for (int d = 0; d < ND; d++) begin
         longint q_sum;
         longint t_sum;
+        longint guar_limit;
+        longint room;
         int vals[$];
         int mu;
         q_sum = 0;
@@ -445,21 +464,23 @@ package alloc_tb_pkg;
           q_sum += guar[d*CPD+k];
           t_sum += tot[d*CPD+k];
         end
-        e.dom_oversub[d] = (q_sum > cs.dom_cap[d]);
+        guar_limit = (cs.dom_cap[d] > cs.dom_sust[d]) ? cs.dom_cap[d] : cs.dom_sust[d];
+        room = (cs.dom_cap[d] > q_sum) ? cs.dom_cap[d] - q_sum : 0;
+        e.dom_oversub[d] = (q_sum > guar_limit);
         for (int k = 0; k < CPD; k++) begin
           int c;
           c = d * CPD + k;
           if (t_sum <= cs.dom_cap[d]) begin
             e.core_budget[c] = tot[c];
-          end else if (q_sum <= cs.dom_cap[d]) begin
+          end else if (!e.dom_oversub[d]) begin
             vals = {};
             for (int j = 0; j < CPD; j++) vals.push_back(sur[d*CPD+j]);
-            mu = int_level(vals, cs.dom_cap[d] - q_sum);
+            mu = int_level(vals, room);
             e.core_budget[c] = guar[c] + ((sur[c] < mu) ? sur[c] : mu);
           end else begin
             vals = {};
             for (int j = 0; j < CPD; j++) vals.push_back(guar[d*CPD+j]);
-            mu = int_level(vals, cs.dom_cap[d]);
+            mu = int_level(vals, guar_limit);
             e.core_budget[c] = (guar[c] < mu) ? guar[c] : mu;
           end
         end
@@ -489,6 +510,7 @@ package alloc_tb_pkg;
     int seen_socket_oversub;
     int seen_dom_oversub;
     int seen_surplus_clip;
+    int seen_guar_over_cap;
     int seen_map_error;
     int seen_late_avg;
     int seen_weight_zero;
@@ -505,6 +527,7 @@ package alloc_tb_pkg;
       seen_socket_oversub = 0;
       seen_dom_oversub = 0;
       seen_surplus_clip = 0;
+      seen_guar_over_cap = 0;
       seen_map_error = 0;
       seen_late_avg = 0;
       seen_weight_zero = 0;
@@ -517,6 +540,8 @@ package alloc_tb_pkg;
       check(seen_socket_oversub > 0, "no case with the floor claims above L");
       check(seen_dom_oversub > 0, "no case with guarantees above a domain cap");
       check(seen_surplus_clip > 0, "no case with a domain cap clipping surplus only");
+      check(seen_guar_over_cap > 0,
+            "no case with guarantees above a domain cap but within its sustained limit");
       check(seen_map_error > 0, "no case with a core mapped outside the partitions in use");
       check(seen_late_avg > 0, "no case with the averages after the partition phases");
       check(seen_weight_zero > 0, "no case with a demanding partition of weight 0");
@@ -527,6 +552,8 @@ package alloc_tb_pkg;
           seen_surplus_clip);
       $display("alloc: coverage map error %0d, late averages %0d, weight 0 %0d, saturated core %0d",
                seen_map_error, seen_late_avg, seen_weight_zero, seen_saturated);
+      $display("alloc: coverage guarantees above the cap within the sustained limit %0d",
+               seen_guar_over_cap);
     endfunction
 
     function void check(bit ok, string what);
@@ -627,10 +654,17 @@ package alloc_tb_pkg;
       end
       for (int d = 0; d < ND; d++) begin
         longint s;
+        longint bound_dom;
         s = 0;
         for (int k = 0; k < CPD; k++) s += r.core_budget[d*CPD+k];
-        check(s <= cs.dom_cap[d], $sformatf(
-              "%s: cores of domain %0d sum to %0d above its cap %0d", cs.name, d, s, cs.dom_cap[d]
+        bound_dom = (cs.dom_cap[d] > cs.dom_sust[d]) ? cs.dom_cap[d] : cs.dom_sust[d];
+        check(s <= bound_dom, $sformatf(
+              "%s: cores of domain %0d sum to %0d above its cap %0d and sustained limit %0d",
+              cs.name,
+              d,
+              s,
+              cs.dom_cap[d],
+              cs.dom_sust[d]
               ));
       end
       for (int c = 0; c < NC; c++) begin
@@ -693,6 +727,7 @@ package alloc_tb_pkg;
         t_sum = 0;
         for (int k = 0; k < CPD; k++) t_sum += e.core_budget[d*CPD+k];
         if (!e.dom_oversub[d] && t_sum == cs.dom_cap[d]) seen_surplus_clip++;
+        if (!e.dom_oversub[d] && t_sum > cs.dom_cap[d]) seen_guar_over_cap++;
       end
 
       if (errors != errors_before && errors_before < max_errors) begin

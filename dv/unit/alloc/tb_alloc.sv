@@ -19,6 +19,8 @@ module tb_alloc;
   logic                avg_valid;
   pwr_core_t  [NC-1:0] core_avg;
   pwr_t       [ND-1:0] dom_cap;
+  pwr_t       [ND-1:0] dom_sust;
+  pwr_core_t  [NC-1:0] core_leak;
   logic                busy;
   logic                done;
   pwr_t       [NP-1:0] part_budget;
@@ -40,6 +42,8 @@ module tb_alloc;
       .avg_valid_i     (avg_valid),
       .core_avg_i      (core_avg),
       .dom_cap_i       (dom_cap),
+      .dom_sust_pwr_i  (dom_sust),
+      .core_leak_i     (core_leak),
       .busy_o          (busy),
       .done_o          (done),
       .part_budget_o   (part_budget),
@@ -70,7 +74,10 @@ module tb_alloc;
       part[p].rank      = part_idx_t'(cs.rank[p]);
     end
     for (int c = 0; c < NC; c++) core_map[c] = part_idx_t'(cs.core_map[c]);
-    for (int d = 0; d < ND; d++) dom_cap[d] = pwr_t'(cs.dom_cap[d]);
+    for (int d = 0; d < ND; d++) begin
+      dom_cap[d]  = pwr_t'(cs.dom_cap[d]);
+      dom_sust[d] = pwr_t'(cs.dom_sust[d]);
+    end
     plat_limit = pwr_t'(cs.plat_limit);
   endfunction
 
@@ -131,7 +138,10 @@ module tb_alloc;
       if (cs.drop_cap_en && cycle == cs.drop_cycle) glob.cap_en = 1'b0;
       if (cs.disturb && cycle == cs.disturb_cycle) begin
         plat_limit = pwr_t'($urandom_range(0, 1000));
-        for (int d = 0; d < ND; d++) dom_cap[d] = pwr_t'($urandom_range(0, 100));
+        for (int d = 0; d < ND; d++) begin
+          dom_cap[d]  = pwr_t'($urandom_range(0, 100));
+          dom_sust[d] = pwr_t'($urandom_range(0, 100));
+        end
       end
       // Sample after the edge of this cycle
       if (done) begin
@@ -260,6 +270,53 @@ module tb_alloc;
     sb.check(dom_oversub == '0, "domain_guarantee: dom_oversub set");
   endtask
 
+  // Two tenants of one domain after the sustained allowance has fallen below their guarantees
+  task automatic test_domain_sustained();
+    for (int n = 0; n < 2; n++) begin
+      alloc_case cs;
+      int guar_part;
+      int tenant_a;
+      int tenant_b;
+      cs = new($sformatf("domain_sustained_%0d", n));
+      cs.policy = 0;
+      cs.parts_in_use = 3;
+      cs.socket_limit = 300 * 1024;
+      for (int c = 0; c < NC; c++) begin
+        cs.core_map[c] = 2;
+        cs.core_avg[c] = 2 * 1024;
+      end
+      cs.core_map[0] = 0;
+      cs.core_map[1] = 0;
+      cs.core_map[2] = 1;
+      cs.core_map[3] = 1;
+      cs.core_avg[0] = 20 * 1024;
+      cs.core_avg[1] = 20 * 1024;
+      cs.core_avg[2] = 512;
+      cs.core_avg[3] = 512;
+      cs.guarantee[0] = 8 * 1024;
+      cs.guarantee[1] = 8 * 1024;
+      cs.demand[0] = 40 * 1024;
+      cs.demand[1] = 8 * 1024;
+      cs.demand[2] = 40 * 1024;
+      cs.dom_cap[0] = 5 * 1024;
+      cs.dom_sust[0] = (n == 0) ? 20 * 1024 : 12 * 1024;
+      run_and_compare(cs);
+      // Guaranteed parts are 4 W a core, kept whole within 20 W and cut to 3 W a core at 12 W
+      guar_part = (n == 0) ? 4 * 1024 : 3 * 1024;
+      tenant_a  = int'(core_budget[0]) + int'(core_budget[1]);
+      tenant_b  = int'(core_budget[2]) + int'(core_budget[3]);
+      sb.check(tenant_a == 2 * guar_part && tenant_b == 2 * guar_part, $sformatf(
+               "%s: tenants get %0d and %0d, expected %0d each",
+               cs.name,
+               tenant_a,
+               tenant_b,
+               2 * guar_part
+               ));
+      sb.check(dom_oversub[0] == (n == 1), $sformatf(
+               "%s: dom_oversub[0] %0b", cs.name, dom_oversub[0]));
+    end
+  endtask
+
   // Guarantees alone above a domain cap
   task automatic test_domain_oversub();
     alloc_case cs;
@@ -275,6 +332,7 @@ module tb_alloc;
     cs.demand[0] = 100 * 1024;
     cs.demand[1] = 100 * 1024;
     cs.dom_cap[3] = 10 * 1024;
+    cs.dom_sust[3] = 10 * 1024;
     run_and_compare(cs);
     sb.check(dom_oversub == 8'b0000_1000, $sformatf("domain_oversub: dom_oversub %b", dom_oversub));
   endtask
@@ -425,6 +483,8 @@ module tb_alloc;
     avg_valid = 1'b0;
     core_avg = '0;
     dom_cap = '0;
+    dom_sust = '0;
+    core_leak = '0;
     repeat (5) @(negedge clk);
     rst_ni = 1'b1;
     repeat (2) @(negedge clk);
@@ -435,6 +495,7 @@ module tb_alloc;
     test_hard_cap_floor();
     test_domain_guarantee();
     test_domain_oversub();
+    test_domain_sustained();
     test_schedule();
 `else
     test_missing_partition();
