@@ -19,9 +19,7 @@ module kpc_alloc
     input  pwr_core_t  [  Cfg.NumCores-1:0] core_avg_i,
     input  pwr_t       [Cfg.NumDomains-1:0] dom_cap_i,
     input  pwr_t       [Cfg.NumDomains-1:0] dom_sust_pwr_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  pwr_core_t  [  Cfg.NumCores-1:0] core_leak_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                            busy_o,
     output logic                            done_o,
     output pwr_t       [  Cfg.NumParts-1:0] part_budget_o,
@@ -35,10 +33,14 @@ module kpc_alloc
   localparam int unsigned NC = Cfg.NumCores;
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned IdxW = (NP > 1) ? $clog2(NP) : 1;
+  localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
   localparam int unsigned WeightBits = 16;
   localparam int unsigned BoundCycles = 2000;
 
   typedef logic [IdxW-1:0] idx_t;
+  typedef logic [CoreW-1:0] core_t;
+  typedef logic [CoreW:0] core_count_t;
+  typedef logic [IdxW:0] step_t;
   typedef logic [WeightBits-1:0] eng_weight_t;
 
   typedef enum logic [3:0] {
@@ -48,6 +50,8 @@ module kpc_alloc
     StSetupClaim,
     StSetupWeight,
     StFloor,
+    StReserveWait,
+    StReserve,
     StSurplusSetup,
     StSurplus,
     StStrict,
@@ -96,20 +100,31 @@ module kpc_alloc
   pwr_t [NP-1:0] budget_q;
   logic oversub_q;
 
-  // Strict priority
+  // Leakage of the cores of each partition
+  core_count_t leak_walk_q;
+  pwr_cores_t [NP-1:0] leak_sum_q;
+
+  // Serial grants, reservations in index order and strict priority in rank order
   idx_t [NP-1:0] order_pos_q;
-  logic [IdxW:0] strict_step_q;
-  logic strict_issue_valid_q;
-  idx_t strict_part_q;
-  pwr_t strict_claim_q;
-  pwr_t strict_remain_q;
-  logic [PwrW:0] strict_diff;
+  step_t serial_step_q;
+  logic serial_valid_q;
+  idx_t serial_part_q;
+  pwr_t serial_claim_q;
+  pwr_t serial_rest_q;
+  logic serial_zero_q;
+  pwr_t serial_remain_q;
+  logic [PwrW:0] serial_diff;
+  pwr_t serial_grant;
+  pwr_t unmapped_res_q;
+  pwr_t [NP-1:0] leak_over;
+  pwr_t [NP-1:0] claim_top;
 
   // Core and domain phases
   pwr_core_t [NC-1:0] core_claim;
   logic claims_ready;
   logic core_start_q;
   logic core_done;
+  pwr_cores_t unmapped;
   pwr_core_t [NC-1:0] core_guar;
   pwr_core_t [NC-1:0] core_surplus;
   logic dom_done;
@@ -228,7 +243,7 @@ module kpc_alloc
     claim_shift = (length > 5'(WeightBits)) ? (length - 5'(WeightBits)) : '0;
   end
 
-  assign remain_bits = bit_length(floor_remain_q);
+  assign remain_bits = bit_length(serial_remain_q);
 
   // Rank the partitions for strict priority, ties by index
   always_comb begin
@@ -265,16 +280,19 @@ module kpc_alloc
         end
       end
 
+      if (serial_valid_q && (state_q == StReserve)) begin
+        if (serial_zero_q || (serial_rest_q <= serial_grant)) begin
+          eng_claim_q[serial_part_q] <= '0;
+        end else begin
+          eng_claim_q[serial_part_q] <= serial_rest_q - serial_grant;
+        end
+      end
+
       if (state_q == StSurplusSetup) begin
         eng_start_q  <= !strict;
-        eng_budget_q <= floor_remain_q;
+        eng_budget_q <= serial_remain_q;
         eng_shift_q  <= 5'd24 - remain_bits;
         for (int p = 0; p < NP; p++) begin
-          if (!strict && (part_i[p].weight == '0)) begin
-            eng_claim_q[p] <= '0;
-          end else begin
-            eng_claim_q[p] <= (hard_cap ? dmin_cap_q[p] : demand_q[p]) - floor_q[p];
-          end
           eng_weight_q[p] <= eng_weight_t'(part_i[p].weight);
         end
         order_pos_q <= order_pos;
@@ -299,33 +317,87 @@ module kpc_alloc
       .remain_o(eng_remain)
   );
 
-  // Serve strict priority in rank order
-  assign strict_diff = {1'b0, strict_remain_q} - {1'b0, strict_claim_q};
+  // Sum the leakage of each partition, one core per cycle from the strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_walk_q <= core_count_t'(NC);
+      leak_sum_q  <= '0;
+    end else if (start) begin
+      leak_walk_q <= '0;
+      leak_sum_q  <= '0;
+    end else if (leak_walk_q < core_count_t'(NC)) begin
+      leak_walk_q <= leak_walk_q + core_count_t'(1);
+      if (member[core_t'(leak_walk_q)]) begin
+        leak_sum_q[idx_t'(core_map_i[core_t'(leak_walk_q)])] <=
+            leak_sum_q[idx_t'(core_map_i[core_t'(leak_walk_q)])] +
+            pwr_cores_t'(core_leak_i[core_t'(leak_walk_q)]);
+      end
+    end
+  end
+
+  // Leakage above the floor allocation, and the room left for surplus
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      leak_over[p] = (PwrW'(leak_sum_q[p]) > floor_q[p]) ? PwrW'(leak_sum_q[p]) - floor_q[p] : '0;
+      claim_top[p] = (hard_cap ? dmin_cap_q[p] : demand_q[p]) - floor_q[p];
+    end
+  end
+
+  // Grant one partition per cycle through the remaining budget
+  assign serial_diff  = {1'b0, serial_remain_q} - {1'b0, serial_claim_q};
+  assign serial_grant = serial_diff[PwrW] ? serial_remain_q : serial_claim_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      strict_step_q        <= '0;
-      strict_issue_valid_q <= 1'b0;
-      strict_part_q        <= '0;
-      strict_claim_q       <= '0;
-      strict_remain_q      <= '0;
+      serial_step_q   <= '0;
+      serial_valid_q  <= 1'b0;
+      serial_part_q   <= '0;
+      serial_claim_q  <= '0;
+      serial_rest_q   <= '0;
+      serial_zero_q   <= 1'b0;
+      serial_remain_q <= '0;
+      unmapped_res_q  <= '0;
     end else begin
-      strict_issue_valid_q <= 1'b0;
+      serial_valid_q <= 1'b0;
+
+      // Reserve the power of unmapped cores first
+      if ((state_q == StReserveWait) && claims_ready && (leak_walk_q == core_count_t'(NC))) begin
+        serial_step_q <= '0;
+        if (PwrW'(unmapped) > floor_remain_q) begin
+          unmapped_res_q  <= floor_remain_q;
+          serial_remain_q <= '0;
+        end else begin
+          unmapped_res_q  <= PwrW'(unmapped);
+          serial_remain_q <= floor_remain_q - PwrW'(unmapped);
+        end
+      end
+
+      if ((state_q == StReserve) && (serial_step_q < step_t'(NP))) begin
+        serial_step_q  <= serial_step_q + step_t'(1);
+        serial_valid_q <= 1'b1;
+        serial_part_q  <= idx_t'(serial_step_q);
+        serial_claim_q <= leak_over[idx_t'(serial_step_q)];
+        serial_rest_q  <= claim_top[idx_t'(serial_step_q)];
+        serial_zero_q  <= !strict && (part_i[idx_t'(serial_step_q)].weight == '0);
+      end
+
       if (state_q == StSurplusSetup) begin
-        strict_step_q   <= '0;
-        strict_remain_q <= floor_remain_q;
-      end else if ((state_q == StStrict) && (strict_step_q < (IdxW + 1)'(NP))) begin
-        strict_step_q        <= strict_step_q + (IdxW + 1)'(1);
-        strict_issue_valid_q <= 1'b1;
+        serial_step_q <= '0;
+      end
+
+      if ((state_q == StStrict) && (serial_step_q < step_t'(NP))) begin
+        serial_step_q  <= serial_step_q + step_t'(1);
+        serial_valid_q <= 1'b1;
         for (int p = 0; p < NP; p++) begin
-          if (order_pos_q[p] == idx_t'(strict_step_q)) begin
-            strict_part_q  <= idx_t'(p);
-            strict_claim_q <= eng_claim_q[p];
+          if (order_pos_q[p] == idx_t'(serial_step_q)) begin
+            serial_part_q  <= idx_t'(p);
+            serial_claim_q <= eng_claim_q[p];
           end
         end
       end
-      if (strict_issue_valid_q) begin
-        strict_remain_q <= strict_diff[PwrW] ? '0 : strict_diff[PwrW-1:0];
+
+      if (serial_valid_q) begin
+        serial_remain_q <= serial_diff[PwrW] ? '0 : serial_diff[PwrW-1:0];
       end
     end
   end
@@ -347,12 +419,15 @@ module kpc_alloc
       if ((state_q == StSurplus) && eng_done) begin
         surplus_q <= eng_grant;
       end
-      if (strict_issue_valid_q) begin
-        surplus_q[strict_part_q] <= strict_diff[PwrW] ? strict_remain_q : strict_claim_q;
+      if (serial_valid_q && (state_q == StStrict)) begin
+        surplus_q[serial_part_q] <= serial_grant;
+      end
+      if (serial_valid_q && (state_q == StReserve)) begin
+        budget_q[serial_part_q] <= floor_q[serial_part_q] + serial_grant;
       end
       if (state_q == StSum) begin
         for (int p = 0; p < NP; p++) begin
-          budget_q[p] <= floor_q[p] + surplus_q[p];
+          budget_q[p] <= budget_q[p] + surplus_q[p];
         end
       end
     end
@@ -374,11 +449,21 @@ module kpc_alloc
           StSetupMin:     state_q <= StSetupClaim;
           StSetupClaim:   state_q <= StSetupWeight;
           StSetupWeight:  state_q <= StFloor;
-          StFloor:        if (eng_done) state_q <= StSurplusSetup;
+          StFloor:        if (eng_done) state_q <= StReserveWait;
+          StReserveWait: begin
+            if (claims_ready && (leak_walk_q == core_count_t'(NC))) begin
+              state_q <= StReserve;
+            end
+          end
+          StReserve: begin
+            if (serial_step_q == step_t'(NP) && !serial_valid_q) begin
+              state_q <= StSurplusSetup;
+            end
+          end
           StSurplusSetup: state_q <= strict ? StStrict : StSurplus;
           StSurplus:      if (eng_done) state_q <= StSum;
           StStrict: begin
-            if (strict_step_q == (IdxW + 1)'(NP) && !strict_issue_valid_q) begin
+            if (serial_step_q == step_t'(NP) && !serial_valid_q) begin
               state_q <= StSum;
             end
           end
@@ -403,7 +488,9 @@ module kpc_alloc
       .avg_valid_i(avg_valid_i),
       .core_avg_i (core_avg_i),
       .headroom_i (glob_i.headroom),
+      .member_i   (member_q),
       .claim_o    (core_claim),
+      .unmapped_o (unmapped),
       .ready_o    (claims_ready)
   );
 
@@ -473,6 +560,7 @@ module kpc_alloc
   // Assertions
 `ifndef SYNTHESIS
   pwr_t limit_pub_q;
+  pwr_t unmapped_pub_q;
   pwr_t [ND-1:0] cap_pub_q;
   pwr_t [ND-1:0] sust_pub_q;
   logic [15:0] run_cycles_q;
@@ -485,14 +573,16 @@ module kpc_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_pub_q  <= '0;
+      unmapped_pub_q <= '0;
       cap_pub_q    <= '0;
       sust_pub_q   <= '0;
       run_cycles_q <= '0;
     end else begin
       if ((state_q == StDomain) && dom_done) begin
         limit_pub_q <= limit_q;
-        cap_pub_q   <= dom_cap_q;
-        sust_pub_q  <= dom_sust_q;
+        unmapped_pub_q <= unmapped_res_q;
+        cap_pub_q <= dom_cap_q;
+        sust_pub_q <= dom_sust_q;
       end
       if (start) begin
         run_cycles_q <= '0;
@@ -503,7 +593,7 @@ module kpc_alloc
   end
 
   always_comb begin
-    part_sum = '0;
+    part_sum = (PwrW + IdxW + 1)'(unmapped_pub_q);
     core_sum = '0;
     dom_sum  = '0;
     for (int p = 0; p < NP; p++) begin
@@ -548,7 +638,7 @@ module kpc_alloc
 
   a_surplus_claim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StSurplus |-> floor_remain_q <= limit_q);
+      state_q == StSurplus |-> serial_remain_q <= floor_remain_q);
 `endif
 
 endmodule

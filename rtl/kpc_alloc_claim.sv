@@ -5,14 +5,16 @@ module kpc_alloc_claim
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  logic                         avg_valid_i,
-    input  pwr_core_t [Cfg.NumCores-1:0] core_avg_i,
-    input  logic      [             7:0] headroom_i,
-    output pwr_core_t [Cfg.NumCores-1:0] claim_o,
-    output logic                         ready_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic                          avg_valid_i,
+    input  pwr_core_t  [Cfg.NumCores-1:0] core_avg_i,
+    input  logic       [             7:0] headroom_i,
+    input  logic       [Cfg.NumCores-1:0] member_i,
+    output pwr_core_t  [Cfg.NumCores-1:0] claim_o,
+    output pwr_cores_t                    unmapped_o,
+    output logic                          ready_o
 );
 
   localparam int unsigned NC = Cfg.NumCores;
@@ -31,6 +33,8 @@ module kpc_alloc_claim
   pwr_core_t [Lanes-1:0] c1_avg_q;
   logic [Lanes-1:0][PwrCoreW+7:0] c1_prod_q;
   pwr_core_t [NC-1:0] claim_q;
+  pwr_cores_t unmapped_q;
+  pwr_cores_t beat_unmapped;
   logic ready_q;
 
   // Saturate to a core budget
@@ -63,6 +67,16 @@ module kpc_alloc_claim
     end
   end
 
+  // Sum the averages of the cores outside every partition in use
+  always_comb begin
+    beat_unmapped = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      if (!member_i[int'(c1_beat_q)*Lanes+k]) begin
+        beat_unmapped = beat_unmapped + pwr_cores_t'(c1_avg_q[k]);
+      end
+    end
+  end
+
   // Add the headroom fraction to each average, four cores per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,6 +86,7 @@ module kpc_alloc_claim
       c1_avg_q   <= '0;
       c1_prod_q  <= '0;
       claim_q    <= '0;
+      unmapped_q <= '0;
       ready_q    <= 1'b0;
     end else begin
       c1_valid_q <= run_q && !clear_i;
@@ -86,6 +101,7 @@ module kpc_alloc_claim
           claim_q[int'(c1_beat_q)*Lanes+k] <=
               sat_core({1'b0, c1_avg_q[k]} + {1'b0, c1_prod_q[k][PwrCoreW+7:8]});
         end
+        unmapped_q <= ((c1_beat_q == '0) ? '0 : unmapped_q) + beat_unmapped;
       end
       if (clear_i) begin
         ready_q <= 1'b0;
@@ -96,6 +112,7 @@ module kpc_alloc_claim
   end
 
   assign claim_o = claim_q;
+  assign unmapped_o = unmapped_q;
   assign ready_o = ready_q;
 
   // Assertions

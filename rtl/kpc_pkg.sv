@@ -330,4 +330,9 @@ package kpc_pkg;
   typedef logic [NumRatios-1:0][VcodeW-1:0] vf_table_t;
   typedef logic [BaselineEntries-1:0][CountW-1:0] baseline_t;
 
+  // Allocation
+  localparam int unsigned PwrCoresW = PwrCoreW + CoreIdxW;  // sum of up to 32 core values
+
+  typedef logic [PwrCoresW-1:0] pwr_cores_t;
+
 endpackage

@@ -3,18 +3,19 @@ Budget allocation
 
 ``kpc_alloc`` splits the socket power limit over the partitions once per
 control period and then splits each partition's budget over its cores. It
-starts on the period strobe when capping is enabled, runs a floor phase and a
-surplus phase over the partitions, waits for the period's core averages, runs
-the core phase, and publishes every budget in one cycle with a ``done_o``
-pulse. The worst case is 1,015 cycles from the strobe to ``done_o`` at the
+starts on the period strobe when capping is enabled, runs a floor phase over
+the partitions, waits for the period's core averages, reserves the power of
+leaking idle cores and unmapped cores, runs a surplus phase over the
+partitions and then the core phase, and publishes every budget in one cycle with a ``done_o``
+pulse. The worst case is 1,026 cycles from the strobe to ``done_o`` at the
 full size when the averages arrive within 64 cycles of the strobe, as the
 power estimator guarantees, against the 2,000 cycles allowed by the
 specification.
 
 Every phase hands out budget through a remaining-budget register that starts
 at the phase's budget and is reduced by each grant, and a grant is never larger
-than what remains. The sum of the partition budgets therefore never exceeds the
-socket limit, a partition's core budgets never exceed its budget, and a
+than what remains. The sum of the partition budgets plus the power reserved for
+unmapped cores therefore never exceeds the socket limit, a partition's core budgets never exceed its budget, and a
 domain's core budgets never exceed the bound that its cap and sustained limit
 set (see Domain caps), whatever the search found.
 
@@ -61,6 +62,10 @@ Ports
      - in
      - ``pwr_core_t``
      - Average power of core c over the last period.
+   * - ``core_leak_i[c]``
+     - in
+     - ``pwr_core_t``
+     - Latest leakage estimate of core c from the power estimator.
    * - ``dom_cap_i[d]``
      - in
      - ``pwr_t``
@@ -124,6 +129,8 @@ cycle S. The allocator reads its inputs as follows.
    * - ``core_avg_i``, ``glob_i.headroom``
      - In the NumCores/4 cycles after the first ``avg_valid_i`` pulse seen in
        cycle S or later.
+   * - ``core_leak_i[c]``
+     - In cycle S+1+c.
 
 The socket limit is L = min(``socket_limit``, ``plat_pwr_limit_i``).
 
@@ -140,8 +147,26 @@ the cap and w_p the 8-bit weight.
 Partition phases
 ----------------
 
-The partition budget is P_p = F_p + U_p, the floor allocation plus the surplus
-allocation.
+The partition budget is P_p = F_p + R_p + U_p, the floor allocation, the
+leakage reservation and the surplus allocation. P_p is the budget that the PI
+loop of partition p sees and that the core phase splits.
+
+An idle partition still leaks, and a core outside every partition in use still
+draws power, yet neither takes part in the floor or surplus claims. Their power
+is therefore set aside between the floor and surplus phases, so that the
+partitions that do claim surplus cannot integrate up to a share that the idle
+cores are already burning. Let l_p be the sum of ``core_leak_i[c]`` over the
+cores that belong to partition p, and a_u the sum of ``core_avg_i[c]`` over the
+cores that belong to no partition. Starting from what the floor phase left,
+L - sum F, the reservation phase grants
+
+* the unmapped reservation R_u = min(a_u, L - sum F) first, and then
+* R_p = min(max(0, l_p - F_p), what remains), one partition per cycle in
+  ascending index.
+
+R_p counts towards the share of partition p, so its surplus claim below is
+reduced by R_p. R_u belongs to no partition and is not published. The surplus
+phase shares B = L - sum F - R_u - sum R.
 
 .. list-table::
    :header-rows: 1
@@ -159,18 +184,22 @@ allocation.
      - c_p = min(d_p, g_p, k_p)
      - the claims (common fraction)
      - L
+   * - Reservation, every policy
+     - max(0, l_p - F_p), after R_u
+     - in index order
+     - L - sum F
    * - Surplus, fair share
-     - d_p - F_p
+     - max(0, d_p - F_p - R_p)
      - w_p
-     - B = L - sum F
+     - B
    * - Surplus, hard cap
-     - min(d_p, k_p) - F_p
+     - max(0, min(d_p, k_p) - F_p - R_p)
      - w_p
-     - B = L - sum F
+     - B
    * - Surplus, strict priority
-     - d_p - F_p
+     - max(0, d_p - F_p - R_p)
      - in rank order
-     - B = L - sum F
+     - B
 
 The exact allocation that the hardware approximates is the following.
 
@@ -184,8 +213,11 @@ The exact allocation that the hardware approximates is the following.
   ascending index. Each receives U_p = min(x_p, R), where R is what the
   partitions before it left of B.
 
-A hard cap bounds a partition from above (P_p <= min(d_p, k_p)) and the
-guarantee from below (P_p = min(d_p, g_p) whenever the floor claims fit in L).
+A hard cap bounds a partition from above (P_p <= max(min(d_p, k_p), l_p), the
+leakage being power the partition draws whatever its budget) and the guarantee
+from below (P_p >= min(d_p, g_p) whenever the floor claims fit in L). A
+partition's leakage is never reserved twice, since the part below F_p is
+already covered by its floor allocation.
 
 Search engine
 ~~~~~~~~~~~~~
@@ -240,14 +272,14 @@ are bounded as follows.
    * - Case
      - Bound on abs(P_p - exact P_p), every partition
    * - Floor claims fit in L
-     - F_p is exact. The surplus error is below 8 * (w_max * 2^-sh + 1),
+     - F_p and R_p are exact. The surplus error is below 8 * (w_max * 2^-sh + 1),
        which is at most L/4096 + 8 LSB.
    * - Floor claims exceed L
      - L/2048 + 32 LSB. The 16-bit engine weights change each share by at
        most 9 * 2^-15 of L, and the floor and grant rounding by a few LSB.
 
 Both are well inside the specification's 1% of L for L above 4 W. The sum of
-the partition budgets is at most L in every case.
+the partition budgets plus R_u is at most L in every case.
 
 Strict priority
 ~~~~~~~~~~~~~~~
@@ -377,7 +409,7 @@ values. When ``glob_i.cap_en`` is 0 in cycle S, nothing starts and every
 output keeps its value.
 
 The schedule below is the worst case at 8 partitions and 32 cores, with the
-averages arriving by cycle S+678.
+averages arriving by cycle S+334.
 
 .. list-table::
    :header-rows: 1
@@ -395,57 +427,63 @@ averages arriving by cycle S+678.
      - 340
      - 5 to 344
      - 26 sweeps of NumParts + 5 cycles
+   * - Reservation phase
+     - 11
+     - 345 to 355
+     - one check cycle, NumParts grants and two to drain
    * - Surplus setup
      - 1
-     - 345
+     - 356
      -
    * - Surplus phase, fair share or hard cap
      - 340
-     - 346 to 685
+     - 357 to 696
      - as the floor phase
    * - Budget sums
      - 1
-     - 686
+     - 697
      -
    * - Core phase start
      - 2
-     - 687 to 688
+     - 698 to 699
      -
    * - Core levels
      - 208
-     - 689 to 896
+     - 700 to 907
      - 16 sweeps of NumCores/4 + 5 cycles
    * - Residue shares
      - 20
-     - 897 to 916
+     - 908 to 927
      - 16 products, one per cycle
    * - Core grants
      - 40
-     - 917 to 956
+     - 928 to 967
      - one core per cycle
    * - Domain levels
      - 21
-     - 957 to 977
+     - 968 to 988
      - one domain per cycle, 12-stage pipeline
    * - Domain grants
      - 37
-     - 978 to 1014
+     - 989 to 1025
      - one core per cycle
    * - ``done_o``
      -
-     - 1015
+     - 1026
      -
 
-``done_o`` therefore comes at most 1,015 cycles after the strobe. The
+``done_o`` therefore comes at most 1,026 cycles after the strobe. The
 schedule shortens in two cases. A search whose claims all fit ends after its
 claim check and grant pass (28 cycles instead of 340). The strict-priority
-surplus phase takes 10 cycles (cycles 346 to 355), so ``done_o`` comes in
-cycle S+685 when the floor search runs.
+surplus phase takes 10 cycles (cycles 357 to 366), so ``done_o`` comes in
+cycle S+696 when the floor search runs.
 
-The claims of the cores are computed in the 10 cycles after the
-``avg_valid_i`` pulse, in parallel with the partition phases. If the pulse
-comes in cycle A later than S+678, the core levels start in cycle A+11 and
-``done_o`` comes in cycle A+337.
+The claims of the cores and the sum a_u are computed in the 10 cycles after
+the ``avg_valid_i`` pulse, in parallel with the floor phase, and the leakage
+sums l_p in cycles S+1 to S+NumCores. The reservation phase starts when both
+are complete. If the pulse comes in cycle A later than S+334, the reservation
+phase starts in cycle A+11 and ``done_o`` comes in cycle A+691, within the
+specification's 2,000 cycles for any A up to S+1,308.
 
 Collisions and special cases
 ----------------------------
@@ -461,11 +499,12 @@ Collisions and special cases
        copies loaded at its strobe.
    * - ``avg_valid_i`` in cycle S
      - Used by this allocation.
-   * - ``avg_valid_i`` after cycle S, before the partition phases end
-     - The claims are computed at once, and the core phase starts when the
-       partition phases end.
-   * - ``avg_valid_i`` after the partition phases end
-     - The allocator waits for it, with ``busy_o`` high.
+   * - ``avg_valid_i`` after cycle S, before the floor phase ends
+     - The claims are computed at once, and the reservation phase starts when
+       the floor phase ends.
+   * - ``avg_valid_i`` after the floor phase ends
+     - The allocator waits for it before the reservation phase, with
+       ``busy_o`` high.
    * - A second ``avg_valid_i`` pulse during one allocation
      - Ignored. The first pulse in or after cycle S is used.
    * - ``avg_valid_i`` while idle
@@ -481,7 +520,11 @@ Collisions and special cases
        during an allocation
      - No effect until the next allocation.
    * - Partition not in use, or with no core
-     - Budget 0, and every core mapped to it gets budget 0.
+     - Budget 0, and every core mapped to it gets budget 0. The average
+       power of such a core is reserved in R_u.
+   * - Idle partition (demand 0) in use with leaking cores
+     - Budget R_p = its leakage, so that its PI loop sees no error and the
+       other partitions share only what the leakage leaves.
    * - Weight 0
      - No surplus in fair-share and hard-cap modes.
    * - POLICY value 3

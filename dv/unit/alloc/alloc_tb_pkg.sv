@@ -34,8 +34,8 @@ package alloc_tb_pkg;
   localparam int BoundCycles = 2000;
   // Worst case from the strobe to done_o when the averages arrive early, and the cycles
   // from a late avg_valid_i pulse to done_o, both from the allocation specification
-  localparam int WorstCycles = 1015;
-  localparam int LateAvgCycles = 337;
+  localparam int WorstCycles = 1026;
+  localparam int LateAvgCycles = 691;
 
   // One allocation: the active registers and the unit inputs around its strobe
   class alloc_case;
@@ -51,6 +51,7 @@ package alloc_tb_pkg;
     int rank[NP];
     int core_map[NC];
     int core_avg[NC];
+    int core_leak[NC];
     int headroom;
     int dom_cap[ND];
     int dom_sust[ND];
@@ -82,8 +83,9 @@ package alloc_tb_pkg;
         rank[p] = p;
       end
       foreach (core_map[c]) begin
-        core_map[c] = c % NP;
-        core_avg[c] = 0;
+        core_map[c]  = c % NP;
+        core_avg[c]  = 0;
+        core_leak[c] = 0;
       end
       foreach (dom_cap[d]) begin
         dom_cap[d]  = PwrMax;
@@ -103,7 +105,8 @@ package alloc_tb_pkg;
                  demand[p], weight[p], guarantee[p], cap[p], rank[p]);
       end
       for (int c = 0; c < NC; c++) begin
-        $display("  core %0d: partition %0d average %0d", c, core_map[c], core_avg[c]);
+        $display("  core %0d: partition %0d average %0d leakage %0d", c, core_map[c], core_avg[c],
+                 core_leak[c]);
       end
       for (int d = 0; d < ND; d++) begin
         $display("  domain %0d: cap %0d sustained %0d", d, dom_cap[d], dom_sust[d]);
@@ -184,6 +187,13 @@ package alloc_tb_pkg;
           1: core_avg[c] = range(60000, CoreMax);
           default: core_avg[c] = range(0, 20 * 1024);
         endcase
+        case (range(
+            0, 3
+        ))
+          0: core_leak[c] = 0;
+          1: core_leak[c] = range(0, 20 * 1024);
+          default: core_leak[c] = range(0, 2 * 1024);
+        endcase
       end
       headroom = (range(0, 3) == 0) ? 0 : range(0, 255);
 
@@ -228,6 +238,8 @@ package alloc_tb_pkg;
     int eff_demand[NP];
     int floor_claim[NP];
     real floor_exact[NP];
+    real reserve_exact[NP];
+    real unmapped_exact;
     real budget_exact[NP];
     bit socket_oversub;
     bit map_error;
@@ -313,6 +325,7 @@ package alloc_tb_pkg;
       real xr[];
       real wr[];
       real budget;
+      real unmapped;
       real t;
       e = new();
       e.limit = (cs.socket_limit < cs.plat_limit) ? cs.socket_limit : cs.plat_limit;
@@ -352,13 +365,31 @@ package alloc_tb_pkg;
       budget = real'(e.limit);
       for (int p = 0; p < NP; p++) budget -= e.floor_exact[p];
       if (budget < 0.0) budget = 0.0;
+
+      // Reserve the power of unmapped cores, then each partition's leakage above its floor
+      unmapped = 0.0;
+      for (int c = 0; c < NC; c++) if (!e.member[c]) unmapped += real'(cs.core_avg[c]);
+      e.unmapped_exact = (unmapped < budget) ? unmapped : budget;
+      budget -= e.unmapped_exact;
+      for (int p = 0; p < NP; p++) begin
+        real leak;
+        leak = 0.0;
+        for (int c = 0; c < NC; c++) begin
+          if (e.member[c] && cs.core_map[c] == p) leak += real'(cs.core_leak[c]);
+        end
+        leak -= e.floor_exact[p];
+        if (leak < 0.0) leak = 0.0;
+        e.reserve_exact[p] = (leak < budget) ? leak : budget;
+        budget -= e.reserve_exact[p];
+      end
+
       xr = new[NP];
       wr = new[NP];
       for (int p = 0; p < NP; p++) begin
         real top;
         top = real'(e.eff_demand[p]);
         if (cs.policy == 2 && real'(cs.cap[p]) < top) top = real'(cs.cap[p]);
-        xr[p] = top - e.floor_exact[p];
+        xr[p] = top - e.floor_exact[p] - e.reserve_exact[p];
         if (xr[p] < 0.0) xr[p] = 0.0;
         wr[p] = real'(cs.weight[p]);
       end
@@ -372,7 +403,7 @@ package alloc_tb_pkg;
             if (cs.rank[p] == r) begin
               real u;
               u = (xr[p] < rest) ? xr[p] : rest;
-              e.budget_exact[p] = e.floor_exact[p] + u;
+              e.budget_exact[p] = e.floor_exact[p] + e.reserve_exact[p] + u;
               rest -= u;
             end
           end
@@ -384,7 +415,7 @@ package alloc_tb_pkg;
           if (wr[p] <= 0.0) u = 0.0;
           else if (t < 0.0 || xr[p] <= wr[p] * t) u = xr[p];
           else u = wr[p] * t;
-          e.budget_exact[p] = e.floor_exact[p] + u;
+          e.budget_exact[p] = e.floor_exact[p] + e.reserve_exact[p] + u;
         end
       end
       return e;
@@ -515,6 +546,7 @@ package alloc_tb_pkg;
     int seen_late_avg;
     int seen_weight_zero;
     int seen_saturated;
+    int seen_leak_reserve;
 
     function new();
       checks = 0;
@@ -532,6 +564,7 @@ package alloc_tb_pkg;
       seen_late_avg = 0;
       seen_weight_zero = 0;
       seen_saturated = 0;
+      seen_leak_reserve = 0;
     endfunction
 
     // Fail the run when a case class that the checks rely on never occurred
@@ -546,6 +579,7 @@ package alloc_tb_pkg;
       check(seen_late_avg > 0, "no case with the averages after the partition phases");
       check(seen_weight_zero > 0, "no case with a demanding partition of weight 0");
       check(seen_saturated > 0, "no case with a saturated core budget");
+      check(seen_leak_reserve > 0, "no case with leakage reserved above a floor allocation");
       $display(
           "alloc: coverage policies %0d/%0d/%0d, socket oversub %0d, domain oversub %0d, surplus clip %0d",
           seen_policy[0], seen_policy[1], seen_policy[2], seen_socket_oversub, seen_dom_oversub,
@@ -554,6 +588,7 @@ package alloc_tb_pkg;
                seen_map_error, seen_late_avg, seen_weight_zero, seen_saturated);
       $display("alloc: coverage guarantees above the cap within the sustained limit %0d",
                seen_guar_over_cap);
+      $display("alloc: coverage leakage reservations %0d", seen_leak_reserve);
     endfunction
 
     function void check(bit ok, string what);
@@ -613,8 +648,13 @@ package alloc_tb_pkg;
                 ));
         end
       end
-      check(part_sum <= e.limit, $sformatf(
-            "%s: partition budgets sum to %0d above L=%0d", cs.name, part_sum, e.limit));
+      check(part_sum + longint'($floor(e.unmapped_exact)) <= e.limit, $sformatf(
+            "%s: partition budgets sum to %0d, with %0.1f reserved for unmapped cores above L=%0d",
+            cs.name,
+            part_sum,
+            e.unmapped_exact,
+            e.limit
+            ));
       check(r.socket_oversub == e.socket_oversub, $sformatf(
             "%s: socket_oversub %0b, expected %0b", cs.name, r.socket_oversub, e.socket_oversub));
       check(r.map_error == e.map_error, $sformatf(
@@ -722,6 +762,7 @@ package alloc_tb_pkg;
           seen_weight_zero++;
       end
       for (int c = 0; c < NC; c++) if (r.core_budget[c] == CoreMax) seen_saturated++;
+      for (int p = 0; p < NP; p++) if (e.reserve_exact[p] > 0.0) seen_leak_reserve++;
       for (int d = 0; d < ND; d++) begin
         longint t_sum;
         t_sum = 0;

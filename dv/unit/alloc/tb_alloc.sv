@@ -73,7 +73,10 @@ module tb_alloc;
       part[p].cap       = pwr_t'(cs.cap[p]);
       part[p].rank      = part_idx_t'(cs.rank[p]);
     end
-    for (int c = 0; c < NC; c++) core_map[c] = part_idx_t'(cs.core_map[c]);
+    for (int c = 0; c < NC; c++) begin
+      core_map[c]  = part_idx_t'(cs.core_map[c]);
+      core_leak[c] = pwr_core_t'(cs.core_leak[c]);
+    end
     for (int d = 0; d < ND; d++) begin
       dom_cap[d]  = pwr_t'(cs.dom_cap[d]);
       dom_sust[d] = pwr_t'(cs.dom_sust[d]);
@@ -134,6 +137,10 @@ module tb_alloc;
         load_averages(cs);
       end else begin
         avg_valid = 1'b0;
+      end
+      // Core c's leakage is read in cycle S+1+c only
+      if (cycle == NC + 1) begin
+        for (int c = 0; c < NC; c++) core_leak[c] = pwr_core_t'($urandom);
       end
       if (cs.drop_cap_en && cycle == cs.drop_cycle) glob.cap_en = 1'b0;
       if (cs.disturb && cycle == cs.disturb_cycle) begin
@@ -360,6 +367,54 @@ module tb_alloc;
     end
   endtask
 
+  // Idle partitions whose cores leak, and cores outside the partitions in use
+  task automatic test_idle_leakage();
+    for (int n = 0; n < 2; n++) begin
+      alloc_case cs;
+      int limit;
+      int unmapped;
+      int total;
+      cs = new($sformatf("idle_leakage_%0d", n));
+      cs.parts_in_use = (n == 0) ? NP : 4;
+      cs.socket_limit = 200 * 1024;
+      limit = cs.socket_limit;
+      unmapped = 0;
+      for (int c = 0; c < NC; c++) begin
+        if (c < 8) begin
+          cs.core_map[c]  = 0;
+          cs.core_avg[c]  = 1024;
+          cs.core_leak[c] = 1024;
+        end else if (n == 1 && c >= 24) begin
+          cs.core_map[c]  = 6;
+          cs.core_avg[c]  = 2 * 1024;
+          cs.core_leak[c] = 1024;
+          unmapped += cs.core_avg[c];
+        end else begin
+          cs.core_map[c]  = 1 + c % (cs.parts_in_use - 1);
+          cs.core_avg[c]  = 10 * 1024;
+          cs.core_leak[c] = 512;
+        end
+      end
+      for (int p = 1; p < NP; p++) cs.demand[p] = 300 * 1024;
+      run_and_compare(cs);
+      // The idle partition keeps its 8 W of leakage and the rest goes to the others
+      total = 0;
+      for (int p = 0; p < NP; p++) total += int'(part_budget[p]);
+      sb.check(int'(part_budget[0]) == 8 * 1024, $sformatf(
+               "%s: idle partition budget %0d, expected its leakage %0d",
+               cs.name,
+               part_budget[0],
+               8 * 1024
+               ));
+      sb.check(total <= limit - unmapped && total >= limit - unmapped - limit / 4096 - 8, $sformatf(
+               "%s: partition budgets sum to %0d, expected L less unmapped power, %0d",
+               cs.name,
+               total,
+               limit - unmapped
+               ));
+    end
+  endtask
+
   // Map entries naming partitions that a reduced build does not have
   task automatic test_missing_partition();
     for (int n = 0; n < 2; n++) begin
@@ -393,7 +448,8 @@ module tb_alloc;
   task automatic test_schedule();
     int expected[4];
     string names[4];
-    expected = '{WorstCycles, 685, 800 + LateAvgCycles, WorstCycles - 2 * 312};
+    // Strict priority replaces the 340-cycle surplus search by 10 cycles of serial grants
+    expected = '{WorstCycles, WorstCycles - 330, 800 + LateAvgCycles, WorstCycles - 2 * 312};
     names = '{"schedule_search", "schedule_strict", "schedule_late_avg", "schedule_fit"};
     for (int n = 0; n < 4; n++) begin
       alloc_case   cs;
@@ -496,6 +552,7 @@ module tb_alloc;
     test_domain_guarantee();
     test_domain_oversub();
     test_domain_sustained();
+    test_idle_leakage();
     test_schedule();
 `else
     test_missing_partition();
