@@ -41,12 +41,10 @@ module kpc_alloc
   typedef logic [CoreW-1:0] core_t;
   typedef logic [CoreW:0] core_count_t;
   typedef logic [IdxW:0] step_t;
-  typedef logic [WeightBits-1:0] eng_weight_t;
 
   typedef enum logic [3:0] {
     StIdle,
     StSetupLimit,
-    StSetupMin,
     StSetupClaim,
     StSetupWeight,
     StFloor,
@@ -55,7 +53,6 @@ module kpc_alloc
     StSurplusSetup,
     StSurplus,
     StStrict,
-    StSum,
     StCore,
     StDomain
   } state_e;
@@ -71,9 +68,7 @@ module kpc_alloc
   pwr_t [ND-1:0] dom_cap_q;
   pwr_t [ND-1:0] dom_sust_q;
   pwr_t [NP-1:0] demand_q;
-  pwr_t [NP-1:0] dmin_g_q;
   pwr_t [NP-1:0] dmin_cap_q;
-  pwr_t [NP-1:0] floor_claim_q;
   logic [NC-1:0] member;
   logic [NC-1:0] member_q;
   logic map_error_q;
@@ -84,21 +79,28 @@ module kpc_alloc
 
   // Search engine operands
   logic eng_start_q;
+  logic eng_floor_q;
   pwr_t eng_budget_q;
   logic [4:0] eng_shift_q;
+  logic [4:0] eng_claim_shift_q;
   pwr_t [NP-1:0] eng_claim_q;
-  eng_weight_t [NP-1:0] eng_weight_q;
+  part_weight_t [NP-1:0] part_weight;
   logic eng_done;
   logic eng_fit;
-  pwr_t [NP-1:0] eng_grant;
+  logic eng_grant_valid;
+  part_idx_t eng_grant_idx;
+  pwr_t eng_grant;
   pwr_t eng_remain;
 
   // Phase results
   pwr_t [NP-1:0] floor_q;
   pwr_t floor_remain_q;
-  pwr_t [NP-1:0] surplus_q;
   pwr_t [NP-1:0] budget_q;
   logic oversub_q;
+  logic budget_wr;
+  idx_t budget_idx;
+  pwr_t budget_base;
+  pwr_t budget_add;
 
   // Leakage of the cores of each partition
   core_count_t leak_walk_q;
@@ -116,8 +118,9 @@ module kpc_alloc
   logic [PwrW:0] serial_diff;
   pwr_t serial_grant;
   pwr_t unmapped_res_q;
-  pwr_t [NP-1:0] leak_over;
-  pwr_t [NP-1:0] claim_top;
+  pwr_t serial_leak;
+  pwr_t serial_floor;
+  pwr_t serial_top;
 
   // Core and domain phases
   pwr_core_t [NC-1:0] core_claim;
@@ -186,15 +189,12 @@ module kpc_alloc
   // Read the active registers after the strobe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_q       <= '0;
-      dom_cap_q     <= '0;
-      dom_sust_q    <= '0;
-      demand_q      <= '0;
-      member_q      <= '0;
-      map_error_q   <= 1'b0;
-      dmin_g_q      <= '0;
-      dmin_cap_q    <= '0;
-      floor_claim_q <= '0;
+      limit_q     <= '0;
+      dom_cap_q   <= '0;
+      dom_sust_q  <= '0;
+      demand_q    <= '0;
+      member_q    <= '0;
+      map_error_q <= 1'b0;
     end else begin
       if (state_q == StSetupLimit) begin
         limit_q     <= (glob_i.socket_limit < plat_limit_q) ? glob_i.socket_limit : plat_limit_q;
@@ -212,22 +212,6 @@ module kpc_alloc
         end
       end
 
-      if (state_q == StSetupMin) begin
-        for (int p = 0; p < NP; p++) begin
-          dmin_g_q[p]   <= (demand_q[p] < part_i[p].guarantee) ? demand_q[p] : part_i[p].guarantee;
-          dmin_cap_q[p] <= (demand_q[p] < part_i[p].cap) ? demand_q[p] : part_i[p].cap;
-        end
-      end
-
-      if (state_q == StSetupClaim) begin
-        for (int p = 0; p < NP; p++) begin
-          if (hard_cap && (part_i[p].cap < dmin_g_q[p])) begin
-            floor_claim_q[p] <= part_i[p].cap;
-          end else begin
-            floor_claim_q[p] <= dmin_g_q[p];
-          end
-        end
-      end
     end
   end
 
@@ -237,7 +221,7 @@ module kpc_alloc
     logic [4:0] length;
     claim_or = '0;
     for (int p = 0; p < NP; p++) begin
-      claim_or = claim_or | floor_claim_q[p];
+      claim_or = claim_or | eng_claim_q[p];
     end
     length = bit_length(claim_or);
     claim_shift = (length > 5'(WeightBits)) ? (length - 5'(WeightBits)) : '0;
@@ -261,23 +245,36 @@ module kpc_alloc
   // Load the engine for each phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eng_start_q  <= 1'b0;
-      eng_budget_q <= '0;
-      eng_shift_q  <= '0;
-      eng_claim_q  <= '0;
-      eng_weight_q <= '0;
-      order_pos_q  <= '0;
+      eng_start_q       <= 1'b0;
+      eng_floor_q       <= 1'b0;
+      eng_budget_q      <= '0;
+      eng_shift_q       <= '0;
+      eng_claim_shift_q <= '0;
+      eng_claim_q       <= '0;
+      dmin_cap_q        <= '0;
+      order_pos_q       <= '0;
     end else begin
       eng_start_q <= 1'b0;
 
-      if (state_q == StSetupWeight) begin
-        eng_start_q  <= 1'b1;
-        eng_budget_q <= limit_q;
-        eng_shift_q  <= 5'd24 - claim_shift;
+      // Floor claims, bounded by the cap in hard-cap mode
+      if (state_q == StSetupClaim) begin
         for (int p = 0; p < NP; p++) begin
-          eng_claim_q[p]  <= floor_claim_q[p];
-          eng_weight_q[p] <= eng_weight_t'(floor_claim_q[p] >> claim_shift);
+          pwr_t claim;
+          claim = (demand_q[p] < part_i[p].guarantee) ? demand_q[p] : part_i[p].guarantee;
+          if (hard_cap && (part_i[p].cap < claim)) begin
+            claim = part_i[p].cap;
+          end
+          eng_claim_q[p] <= claim;
+          dmin_cap_q[p]  <= (demand_q[p] < part_i[p].cap) ? demand_q[p] : part_i[p].cap;
         end
+      end
+
+      if (state_q == StSetupWeight) begin
+        eng_start_q       <= 1'b1;
+        eng_floor_q       <= 1'b1;
+        eng_budget_q      <= limit_q;
+        eng_shift_q       <= 5'd24 - claim_shift;
+        eng_claim_shift_q <= claim_shift;
       end
 
       if (serial_valid_q && (state_q == StReserve)) begin
@@ -290,13 +287,17 @@ module kpc_alloc
 
       if (state_q == StSurplusSetup) begin
         eng_start_q  <= !strict;
+        eng_floor_q  <= 1'b0;
         eng_budget_q <= serial_remain_q;
         eng_shift_q  <= 5'd24 - remain_bits;
-        for (int p = 0; p < NP; p++) begin
-          eng_weight_q[p] <= eng_weight_t'(part_i[p].weight);
-        end
-        order_pos_q <= order_pos;
+        order_pos_q  <= order_pos;
       end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      part_weight[p] = part_i[p].weight;
     end
   end
 
@@ -310,9 +311,13 @@ module kpc_alloc
       .budget_i(eng_budget_q),
       .shift_i (eng_shift_q),
       .claim_i (eng_claim_q),
-      .weight_i(eng_weight_q),
+      .weight_i(part_weight),
+      .floor_i (eng_floor_q),
+      .claim_shift_i(eng_claim_shift_q),
       .done_o  (eng_done),
       .fit_o   (eng_fit),
+      .grant_valid_o(eng_grant_valid),
+      .grant_idx_o(eng_grant_idx),
       .grant_o (eng_grant),
       .remain_o(eng_remain)
   );
@@ -335,16 +340,14 @@ module kpc_alloc
     end
   end
 
-  // Leakage above the floor allocation, and the room left for surplus
-  always_comb begin
-    for (int p = 0; p < NP; p++) begin
-      leak_over[p] = (PwrW'(leak_sum_q[p]) > floor_q[p]) ? PwrW'(leak_sum_q[p]) - floor_q[p] : '0;
-      claim_top[p] = (hard_cap ? dmin_cap_q[p] : demand_q[p]) - floor_q[p];
-    end
-  end
+  // Select the partition of this reservation step
+  assign serial_leak = PwrW'(leak_sum_q[idx_t'(serial_step_q)]);
+  assign serial_floor = floor_q[idx_t'(serial_step_q)];
+  assign serial_top   = hard_cap ? dmin_cap_q[idx_t'(serial_step_q)] :
+      demand_q[idx_t'(serial_step_q)];
 
   // Grant one partition per cycle through the remaining budget
-  assign serial_diff  = {1'b0, serial_remain_q} - {1'b0, serial_claim_q};
+  assign serial_diff = {1'b0, serial_remain_q} - {1'b0, serial_claim_q};
   assign serial_grant = serial_diff[PwrW] ? serial_remain_q : serial_claim_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -376,8 +379,8 @@ module kpc_alloc
         serial_step_q  <= serial_step_q + step_t'(1);
         serial_valid_q <= 1'b1;
         serial_part_q  <= idx_t'(serial_step_q);
-        serial_claim_q <= leak_over[idx_t'(serial_step_q)];
-        serial_rest_q  <= claim_top[idx_t'(serial_step_q)];
+        serial_claim_q <= (serial_leak > serial_floor) ? serial_leak - serial_floor : '0;
+        serial_rest_q  <= serial_top - serial_floor;
         serial_zero_q  <= !strict && (part_i[idx_t'(serial_step_q)].weight == '0);
       end
 
@@ -403,32 +406,40 @@ module kpc_alloc
   end
 
   // Collect the phase results
+  always_comb begin
+    budget_wr   = 1'b0;
+    budget_idx  = serial_part_q;
+    budget_base = budget_q[serial_part_q];
+    budget_add  = serial_grant;
+    if (serial_valid_q) begin
+      budget_wr = 1'b1;
+      if (state_q == StReserve) begin
+        budget_base = floor_q[serial_part_q];
+      end
+    end else if (eng_grant_valid && (state_q == StSurplus)) begin
+      budget_wr   = 1'b1;
+      budget_idx  = idx_t'(eng_grant_idx);
+      budget_base = budget_q[idx_t'(eng_grant_idx)];
+      budget_add  = eng_grant;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       floor_q        <= '0;
       floor_remain_q <= '0;
       oversub_q      <= 1'b0;
-      surplus_q      <= '0;
       budget_q       <= '0;
     end else begin
+      if (eng_grant_valid && (state_q == StFloor)) begin
+        floor_q[idx_t'(eng_grant_idx)] <= eng_grant;
+      end
       if ((state_q == StFloor) && eng_done) begin
-        floor_q        <= eng_grant;
         floor_remain_q <= eng_remain;
         oversub_q      <= !eng_fit;
       end
-      if ((state_q == StSurplus) && eng_done) begin
-        surplus_q <= eng_grant;
-      end
-      if (serial_valid_q && (state_q == StStrict)) begin
-        surplus_q[serial_part_q] <= serial_grant;
-      end
-      if (serial_valid_q && (state_q == StReserve)) begin
-        budget_q[serial_part_q] <= floor_q[serial_part_q] + serial_grant;
-      end
-      if (state_q == StSum) begin
-        for (int p = 0; p < NP; p++) begin
-          budget_q[p] <= budget_q[p] + surplus_q[p];
-        end
+      if (budget_wr) begin
+        budget_q[budget_idx] <= budget_base + budget_add;
       end
     end
   end
@@ -445,8 +456,7 @@ module kpc_alloc
       end else begin
         unique case (state_q)
           StIdle:         state_q <= StIdle;
-          StSetupLimit:   state_q <= StSetupMin;
-          StSetupMin:     state_q <= StSetupClaim;
+          StSetupLimit:   state_q <= StSetupClaim;
           StSetupClaim:   state_q <= StSetupWeight;
           StSetupWeight:  state_q <= StFloor;
           StFloor:        if (eng_done) state_q <= StReserveWait;
@@ -461,15 +471,17 @@ module kpc_alloc
             end
           end
           StSurplusSetup: state_q <= strict ? StStrict : StSurplus;
-          StSurplus:      if (eng_done) state_q <= StSum;
-          StStrict: begin
-            if (serial_step_q == step_t'(NP) && !serial_valid_q) begin
-              state_q <= StSum;
+          StSurplus: begin
+            if (eng_done) begin
+              core_start_q <= 1'b1;
+              state_q      <= StCore;
             end
           end
-          StSum: begin
-            core_start_q <= 1'b1;
-            state_q      <= StCore;
+          StStrict: begin
+            if (serial_step_q == step_t'(NP) && !serial_valid_q) begin
+              core_start_q <= 1'b1;
+              state_q      <= StCore;
+            end
           end
           StCore:         if (core_done) state_q <= StDomain;
           StDomain:       if (dom_done) state_q <= StIdle;

@@ -18,23 +18,24 @@ module kpc_alloc_claim
 );
 
   localparam int unsigned NC = Cfg.NumCores;
-  localparam int unsigned Lanes = (NC >= 4) ? 4 : NC;
-  localparam int unsigned Beats = NC / Lanes;
-  localparam int unsigned BeatW = (Beats > 1) ? $clog2(Beats) : 1;
+  localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
 
-  typedef logic [BeatW-1:0] beat_t;
+  typedef logic [CoreW-1:0] core_t;
 
   logic taken_q;
   logic run_q;
-  beat_t beat_q;
+  core_t core_q;
   logic c1_valid_q;
   logic c1_last_q;
-  beat_t c1_beat_q;
-  pwr_core_t [Lanes-1:0] c1_avg_q;
-  logic [Lanes-1:0][PwrCoreW+7:0] c1_prod_q;
+  core_t c1_core_q;
+  pwr_core_t c1_avg_q;
+  pwr_core_t c1_frac_q;
+  // The fraction bits of the headroom product are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PwrCoreW+7:0] product;
+  // verilator lint_on UNUSEDSIGNAL
   pwr_core_t [NC-1:0] claim_q;
   pwr_cores_t unmapped_q;
-  pwr_cores_t beat_unmapped;
   logic ready_q;
 
   // Saturate to a core budget
@@ -48,60 +49,49 @@ module kpc_alloc_claim
     if (!rst_ni) begin
       taken_q <= 1'b1;
       run_q   <= 1'b0;
-      beat_q  <= '0;
+      core_q  <= '0;
     end else if (clear_i) begin
       taken_q <= avg_valid_i;
       run_q   <= avg_valid_i;
-      beat_q  <= '0;
+      core_q  <= '0;
     end else begin
       if (avg_valid_i && !taken_q) begin
         taken_q <= 1'b1;
         run_q   <= 1'b1;
-        beat_q  <= '0;
+        core_q  <= '0;
       end else if (run_q) begin
-        beat_q <= beat_q + beat_t'(1);
-        if (beat_q == beat_t'(Beats - 1)) begin
+        core_q <= core_q + core_t'(1);
+        if (core_q == core_t'(NC - 1)) begin
           run_q <= 1'b0;
         end
       end
     end
   end
 
-  // Sum the averages of the cores outside every partition in use
-  always_comb begin
-    beat_unmapped = '0;
-    for (int k = 0; k < Lanes; k++) begin
-      if (!member_i[int'(c1_beat_q)*Lanes+k]) begin
-        beat_unmapped = beat_unmapped + pwr_cores_t'(c1_avg_q[k]);
-      end
-    end
-  end
+  assign product = core_avg_i[core_q] * headroom_i;
 
-  // Add the headroom fraction to each average, four cores per cycle
+  // Add the headroom fraction to each average, one core per cycle, and sum the averages of
+  // the cores outside every partition in use
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c1_valid_q <= 1'b0;
       c1_last_q  <= 1'b0;
-      c1_beat_q  <= '0;
+      c1_core_q  <= '0;
       c1_avg_q   <= '0;
-      c1_prod_q  <= '0;
+      c1_frac_q  <= '0;
       claim_q    <= '0;
       unmapped_q <= '0;
       ready_q    <= 1'b0;
     end else begin
       c1_valid_q <= run_q && !clear_i;
-      c1_last_q  <= beat_q == beat_t'(Beats - 1);
-      c1_beat_q  <= beat_q;
-      for (int k = 0; k < Lanes; k++) begin
-        c1_avg_q[k]  <= core_avg_i[int'(beat_q)*Lanes+k];
-        c1_prod_q[k] <= core_avg_i[int'(beat_q)*Lanes+k] * headroom_i;
-      end
+      c1_last_q  <= core_q == core_t'(NC - 1);
+      c1_core_q  <= core_q;
+      c1_avg_q   <= core_avg_i[core_q];
+      c1_frac_q  <= product[PwrCoreW+7:8];
       if (c1_valid_q) begin
-        for (int k = 0; k < Lanes; k++) begin
-          claim_q[int'(c1_beat_q)*Lanes+k] <=
-              sat_core({1'b0, c1_avg_q[k]} + {1'b0, c1_prod_q[k][PwrCoreW+7:8]});
-        end
-        unmapped_q <= ((c1_beat_q == '0) ? '0 : unmapped_q) + beat_unmapped;
+        claim_q[c1_core_q] <= sat_core({1'b0, c1_avg_q} + {1'b0, c1_frac_q});
+        unmapped_q <= ((c1_core_q == '0) ? '0 : unmapped_q) +
+            (member_i[c1_core_q] ? '0 : pwr_cores_t'(c1_avg_q));
       end
       if (clear_i) begin
         ready_q <= 1'b0;
@@ -119,9 +109,6 @@ module kpc_alloc_claim
 `ifndef SYNTHESIS
   a_one_capture :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (run_q && !clear_i) |-> taken_q);
-
-  a_lanes_divide :
-  assert property (@(posedge clk_i) Beats * Lanes == NC);
 `endif
 
 endmodule

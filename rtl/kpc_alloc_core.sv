@@ -97,10 +97,9 @@ module kpc_alloc_core
   logic issuing_q;
   beat_t beat_q;
   bit_t bit_q;
+  pwr_core_t trial_bit;
   pwr_core_t [NP-1:0] tot_level_q;
   pwr_core_t [NP-1:0] guar_level_q;
-  pwr_core_t [NP-1:0] tot_trial_q;
-  pwr_core_t [NP-1:0] guar_trial_q;
   acc_t [NP-1:0] tot_sum_q;
   acc_t [NP-1:0] guar_sum_q;
   acc_t [NP-1:0] tot_acc_q;
@@ -217,6 +216,9 @@ module kpc_alloc_core
     return pwr_t'(product >> 16);
   endfunction
 
+  // The trial level of a partition is its level with the bit under test set
+  assign trial_bit = pwr_core_t'(1) << bit_q;
+
   // Read four claims and their partitions per beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,10 +254,12 @@ module kpc_alloc_core
       k2_first_q <= k1_first_q;
       k2_last_q  <= k1_last_q;
       for (int k = 0; k < Lanes; k++) begin
-        k2_tot_q[k] <= (k1_claim_q[k] < tot_trial_q[k1_part_q[k]]) ?
-            k1_claim_q[k] : tot_trial_q[k1_part_q[k]];
-        k2_guar_q[k] <= (k1_claim_q[k] < guar_trial_q[k1_part_q[k]]) ?
-            k1_claim_q[k] : guar_trial_q[k1_part_q[k]];
+        pwr_core_t tot_trial;
+        pwr_core_t guar_trial;
+        tot_trial  = tot_level_q[k1_part_q[k]] | trial_bit;
+        guar_trial = guar_level_q[k1_part_q[k]] | trial_bit;
+        k2_tot_q[k]  <= (k1_claim_q[k] < tot_trial) ? k1_claim_q[k] : tot_trial;
+        k2_guar_q[k] <= (k1_claim_q[k] < guar_trial) ? k1_claim_q[k] : guar_trial;
         for (int p = 0; p < NP; p++) begin
           k2_hit_q[k][p] <= k1_member_q[k] && (k1_part_q[k] == part_t'(p));
         end
@@ -340,8 +344,6 @@ module kpc_alloc_core
     if (!rst_ni) begin
       tot_level_q  <= '0;
       guar_level_q <= '0;
-      tot_trial_q  <= '0;
-      guar_trial_q <= '0;
       tot_sum_q    <= '0;
       guar_sum_q   <= '0;
     end else if (state_q == StWait) begin
@@ -349,29 +351,15 @@ module kpc_alloc_core
       guar_level_q <= '0;
       tot_sum_q    <= '0;
       guar_sum_q   <= '0;
-      for (int p = 0; p < NP; p++) begin
-        tot_trial_q[p]  <= pwr_core_t'(1) << (LevelBits - 1);
-        guar_trial_q[p] <= pwr_core_t'(1) << (LevelBits - 1);
-      end
     end else if ((state_q == StSearch) && acc_end_q) begin
       for (int p = 0; p < NP; p++) begin
-        pwr_core_t next_tot;
-        pwr_core_t next_guar;
-        next_tot  = tot_level_q[p];
-        next_guar = guar_level_q[p];
         if (tot_acc_q[p] <= acc_t'(budget_i[p])) begin
-          next_tot = tot_trial_q[p];
-          tot_sum_q[p] <= tot_acc_q[p];
+          tot_level_q[p] <= tot_level_q[p] | trial_bit;
+          tot_sum_q[p]   <= tot_acc_q[p];
         end
         if (guar_acc_q[p] <= acc_t'(floor_i[p])) begin
-          next_guar = guar_trial_q[p];
-          guar_sum_q[p] <= guar_acc_q[p];
-        end
-        tot_level_q[p]  <= next_tot;
-        guar_level_q[p] <= next_guar;
-        if (bit_q != '0) begin
-          tot_trial_q[p]  <= next_tot | (pwr_core_t'(1) << (bit_q - bit_t'(1)));
-          guar_trial_q[p] <= next_guar | (pwr_core_t'(1) << (bit_q - bit_t'(1)));
+          guar_level_q[p] <= guar_level_q[p] | trial_bit;
+          guar_sum_q[p]   <= guar_acc_q[p];
         end
       end
     end

@@ -5,28 +5,34 @@ module kpc_alloc_search
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          clear_i,
-    input  logic                          start_i,
-    input  pwr_t                          budget_i,
-    input  logic [             4:0]       shift_i,
-    input  pwr_t [Cfg.NumParts-1:0]       claim_i,
-    input  logic [Cfg.NumParts-1:0][15:0] weight_i,
-    output logic                          done_o,
-    output logic                          fit_o,
-    output pwr_t [Cfg.NumParts-1:0]       grant_o,
-    output pwr_t                          remain_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
+    input  logic                            start_i,
+    input  pwr_t                            budget_i,
+    input  logic         [             4:0] shift_i,
+    input  pwr_t         [Cfg.NumParts-1:0] claim_i,
+    input  part_weight_t [Cfg.NumParts-1:0] weight_i,
+    input  logic                            floor_i,
+    input  logic         [             4:0] claim_shift_i,
+    output logic                            done_o,
+    output logic                            fit_o,
+    output logic                            grant_valid_o,
+    output part_idx_t                       grant_idx_o,
+    output pwr_t                            grant_o,
+    output pwr_t                            remain_o
 );
 
   localparam int unsigned NP = Cfg.NumParts;
   localparam int unsigned IdxW = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned LevelBits = 24;
-  localparam int unsigned ProdW = 16 + LevelBits;
+  localparam int unsigned WeightBits = 16;
+  localparam int unsigned ProdW = WeightBits + LevelBits;
   localparam int unsigned AccW = PwrW + IdxW + 1;
   localparam int unsigned BitW = $clog2(LevelBits);
 
   typedef logic [IdxW-1:0] idx_t;
+  typedef logic [WeightBits-1:0] eng_weight_t;
   typedef logic [LevelBits-1:0] level_t;
   typedef logic [AccW-1:0] acc_t;
 
@@ -52,7 +58,7 @@ module kpc_alloc_search
   logic s1_last_q;
   idx_t s1_idx_q;
   pwr_t s1_claim_q;
-  logic [15:0] s1_weight_q;
+  eng_weight_t s1_weight_q;
 
   // Product stage
   logic s2_valid_q;
@@ -78,7 +84,6 @@ module kpc_alloc_search
   acc_t acc_q;
   logic acc_last_q;
   pwr_t remain_q;
-  pwr_t [NP-1:0] grant_q;
   logic fit_q;
 
   logic [ProdW-1:0] prod_shifted;
@@ -93,11 +98,13 @@ module kpc_alloc_search
       s1_claim_q  <= '0;
       s1_weight_q <= '0;
     end else begin
-      s1_valid_q  <= issuing_q && !clear_i;
-      s1_last_q   <= issuing_q && (issue_idx_q == idx_t'(NP - 1));
-      s1_idx_q    <= issue_idx_q;
-      s1_claim_q  <= claim_i[issue_idx_q];
-      s1_weight_q <= weight_i[issue_idx_q];
+      s1_valid_q <= issuing_q && !clear_i;
+      s1_last_q <= issuing_q && (issue_idx_q == idx_t'(NP - 1));
+      s1_idx_q <= issue_idx_q;
+      s1_claim_q <= claim_i[issue_idx_q];
+      // Weigh the floor claims by themselves, cut to 16 significant bits
+      s1_weight_q <= floor_i ? eng_weight_t'(claim_i[issue_idx_q] >> claim_shift_i) :
+          eng_weight_t'(weight_i[issue_idx_q]);
     end
   end
 
@@ -164,7 +171,6 @@ module kpc_alloc_search
       acc_q      <= '0;
       acc_last_q <= 1'b0;
       remain_q   <= '0;
-      grant_q    <= '0;
     end else begin
       acc_last_q <= s4_valid_q && s4_last_q && !clear_i;
       if (start_i) begin
@@ -172,13 +178,7 @@ module kpc_alloc_search
       end
       if (s4_valid_q) begin
         if (state_q == StGrant) begin
-          if (remain_diff[PwrW]) begin
-            grant_q[s4_idx_q] <= remain_q;
-            remain_q          <= '0;
-          end else begin
-            grant_q[s4_idx_q] <= s4_value_q;
-            remain_q          <= remain_diff[PwrW-1:0];
-          end
+          remain_q <= remain_diff[PwrW] ? '0 : remain_diff[PwrW-1:0];
         end else if (s4_idx_q == '0) begin
           acc_q <= acc_t'(s4_value_q);
         end else begin
@@ -281,7 +281,9 @@ module kpc_alloc_search
 
   assign done_o   = (state_q == StDone);
   assign fit_o    = fit_q;
-  assign grant_o  = grant_q;
+  assign grant_valid_o = s4_valid_q && (state_q == StGrant);
+  assign grant_idx_o = part_idx_t'(s4_idx_q);
+  assign grant_o = remain_diff[PwrW] ? remain_q : s4_value_q;
   assign remain_o = remain_q;
 
   // Assertions

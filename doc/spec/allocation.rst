@@ -7,7 +7,7 @@ starts on the period strobe when capping is enabled, runs a floor phase over
 the partitions, waits for the period's core averages, reserves the power of
 leaking idle cores and unmapped cores, runs a surplus phase over the
 partitions and then the core phase, and publishes every budget in one cycle with a ``done_o``
-pulse. The worst case is 1,026 cycles from the strobe to ``done_o`` at the
+pulse. The worst case is 1,024 cycles from the strobe to ``done_o`` at the
 full size when the averages arrive within 64 cycles of the strobe, as the
 power estimator guarantees, against the 2,000 cycles allowed by the
 specification.
@@ -127,8 +127,8 @@ cycle S. The allocator reads its inputs as follows.
    * - ``dom_cap_i``, ``dom_sust_pwr_i``
      - In cycle S+1, held for the whole allocation.
    * - ``core_avg_i``, ``glob_i.headroom``
-     - In the NumCores/4 cycles after the first ``avg_valid_i`` pulse seen in
-       cycle S or later.
+     - In the NumCores cycles after the first ``avg_valid_i`` pulse seen in
+       cycle S or later, core c in the (c+1)th.
    * - ``core_leak_i[c]``
      - In cycle S+1+c.
 
@@ -409,7 +409,7 @@ values. When ``glob_i.cap_en`` is 0 in cycle S, nothing starts and every
 output keeps its value.
 
 The schedule below is the worst case at 8 partitions and 32 cores, with the
-averages arriving by cycle S+334.
+averages arriving by cycle S+310.
 
 .. list-table::
    :header-rows: 1
@@ -419,71 +419,68 @@ averages arriving by cycle S+334.
      - Cycles
      - Cycles after S
      - Notes
-   * - Setup (limit, demands, floor claims, weights)
-     - 4
-     - 1 to 4
+   * - Setup (limit and demands, floor claims, weights)
+     - 3
+     - 1 to 3
      -
    * - Floor phase
      - 340
-     - 5 to 344
+     - 4 to 343
      - 26 sweeps of NumParts + 5 cycles
    * - Reservation phase
      - 11
-     - 345 to 355
+     - 344 to 354
      - one check cycle, NumParts grants and two to drain
    * - Surplus setup
      - 1
-     - 356
+     - 355
      -
    * - Surplus phase, fair share or hard cap
      - 340
-     - 357 to 696
+     - 356 to 695
      - as the floor phase
-   * - Budget sums
-     - 1
-     - 697
-     -
    * - Core phase start
      - 2
-     - 698 to 699
+     - 696 to 697
      -
    * - Core levels
      - 208
-     - 700 to 907
+     - 698 to 905
      - 16 sweeps of NumCores/4 + 5 cycles
    * - Residue shares
      - 20
-     - 908 to 927
+     - 906 to 925
      - 16 products, one per cycle
    * - Core grants
      - 40
-     - 928 to 967
+     - 926 to 965
      - one core per cycle
    * - Domain levels
      - 21
-     - 968 to 988
+     - 966 to 986
      - one domain per cycle, 12-stage pipeline
    * - Domain grants
      - 37
-     - 989 to 1025
+     - 987 to 1023
      - one core per cycle
    * - ``done_o``
      -
-     - 1026
+     - 1024
      -
 
-``done_o`` therefore comes at most 1,026 cycles after the strobe. The
-schedule shortens in two cases. A search whose claims all fit ends after its
-claim check and grant pass (28 cycles instead of 340). The strict-priority
-surplus phase takes 10 cycles (cycles 357 to 366), so ``done_o`` comes in
-cycle S+696 when the floor search runs.
+``done_o`` therefore comes at most 1,024 cycles after the strobe. In general
+the check cycle of the reservation phase waits until three things are done:
+the floor phase, the leakage sums l_p (complete in cycle S+NumCores+1) and the
+claims of the cores with the sum a_u (complete NumCores+2 cycles after the
+``avg_valid_i`` pulse). If W is the last check cycle, ``done_o`` comes in
+cycle W + Ls + 340 at the full size, where Ls is the length of the surplus
+phase. A search takes 340 cycles, a search whose claims all fit only its claim
+check and grant pass (28 cycles), and the strict-priority phase 10 cycles. A
+floor phase whose claims fit likewise ends after 28 cycles.
 
-The claims of the cores and the sum a_u are computed in the 10 cycles after
-the ``avg_valid_i`` pulse, in parallel with the floor phase, and the leakage
-sums l_p in cycles S+1 to S+NumCores. The reservation phase starts when both
-are complete. If the pulse comes in cycle A later than S+334, the reservation
-phase starts in cycle A+11 and ``done_o`` comes in cycle A+691, within the
-specification's 2,000 cycles for any A up to S+1,308.
+With the averages in cycle A, the claims are complete in cycle A+34, so a
+pulse later than S+310 delays the reservation phase and ``done_o`` comes in
+cycle A+714, within the specification's 2,000 cycles for any A up to S+1,286.
 
 Collisions and special cases
 ----------------------------

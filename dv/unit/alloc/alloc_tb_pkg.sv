@@ -34,8 +34,8 @@ package alloc_tb_pkg;
   localparam int BoundCycles = 2000;
   // Worst case from the strobe to done_o when the averages arrive early, and the cycles
   // from a late avg_valid_i pulse to done_o, both from the allocation specification
-  localparam int WorstCycles = 1026;
-  localparam int LateAvgCycles = 691;
+  localparam int WorstCycles = 1024;
+  localparam int LateAvgCycles = 714;
 
   // One allocation: the active registers and the unit inputs around its strobe
   class alloc_case;

@@ -448,8 +448,10 @@ module tb_alloc;
   task automatic test_schedule();
     int expected[4];
     string names[4];
-    // Strict priority replaces the 340-cycle surplus search by 10 cycles of serial grants
-    expected = '{WorstCycles, WorstCycles - 330, 800 + LateAvgCycles, WorstCycles - 2 * 312};
+    // Strict priority replaces the 340-cycle surplus search by 10 cycles of serial grants.
+    // Claims that fit end the floor phase before the averages at cycle 10 are in, and the
+    // surplus claims then fit too.
+    expected = '{WorstCycles, WorstCycles - 330, 800 + LateAvgCycles, 10 + LateAvgCycles - 312};
     names = '{"schedule_search", "schedule_strict", "schedule_late_avg", "schedule_fit"};
     for (int n = 0; n < 4; n++) begin
       alloc_case   cs;
