@@ -134,6 +134,15 @@ module kpc_alloc
   pwr_core_t [NC-1:0] dom_budget;
   logic [ND-1:0] dom_oversub;
 
+  // Shared multiplier
+  eng_weight_t eng_mul_a;
+  pwr_t eng_mul_b;
+  eng_weight_t core_mul_a;
+  pwr_t core_mul_b;
+  eng_weight_t mul_a;
+  pwr_t mul_b;
+  mul_prod_t mul_p;
+
   logic [4:0] claim_shift;
   idx_t [NP-1:0] order_pos;
   logic [4:0] remain_bits;
@@ -304,22 +313,25 @@ module kpc_alloc
   kpc_alloc_search #(
       .Cfg(Cfg)
   ) u_search (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (start),
-      .start_i (eng_start_q),
-      .budget_i(eng_budget_q),
-      .shift_i (eng_shift_q),
-      .claim_i (eng_claim_q),
-      .weight_i(part_weight),
-      .floor_i (eng_floor_q),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (start),
+      .start_i      (eng_start_q),
+      .budget_i     (eng_budget_q),
+      .shift_i      (eng_shift_q),
+      .claim_i      (eng_claim_q),
+      .weight_i     (part_weight),
+      .floor_i      (eng_floor_q),
       .claim_shift_i(eng_claim_shift_q),
-      .done_o  (eng_done),
-      .fit_o   (eng_fit),
+      .done_o       (eng_done),
+      .fit_o        (eng_fit),
       .grant_valid_o(eng_grant_valid),
-      .grant_idx_o(eng_grant_idx),
-      .grant_o (eng_grant),
-      .remain_o(eng_remain)
+      .grant_idx_o  (eng_grant_idx),
+      .grant_o      (eng_grant),
+      .remain_o     (eng_remain),
+      .mul_a_o      (eng_mul_a),
+      .mul_b_o      (eng_mul_b),
+      .mul_p_i      (mul_p)
   );
 
   // Sum the leakage of each partition, one core per cycle from the strobe
@@ -521,8 +533,17 @@ module kpc_alloc
       .floor_i       (floor_q),
       .done_o        (core_done),
       .guar_o        (core_guar),
-      .surplus_o     (core_surplus)
+      .surplus_o     (core_surplus),
+      .mul_a_o       (core_mul_a),
+      .mul_b_o       (core_mul_b),
+      .mul_p_i       (mul_p)
   );
+
+  // Share one multiplier between the partition searches and the residue shares of the core
+  // phase, which never run together
+  assign mul_a = (state_q == StCore) ? core_mul_a : eng_mul_a;
+  assign mul_b = (state_q == StCore) ? core_mul_b : eng_mul_b;
+  assign mul_p = mul_a * mul_b;
 
   kpc_alloc_dom #(
       .Cfg(Cfg)

@@ -5,19 +5,22 @@ module kpc_alloc_core
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  pwr_core_t [Cfg.NumCores-1:0] claim_i,
-    input  logic                         claims_ready_i,
-    input  logic                         start_i,
-    input  part_idx_t [Cfg.NumCores-1:0] core_map_i,
-    input  logic      [Cfg.NumCores-1:0] member_i,
-    input  pwr_t      [Cfg.NumParts-1:0] budget_i,
-    input  pwr_t      [Cfg.NumParts-1:0] floor_i,
-    output logic                         done_o,
-    output pwr_core_t [Cfg.NumCores-1:0] guar_o,
-    output pwr_core_t [Cfg.NumCores-1:0] surplus_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  pwr_core_t   [Cfg.NumCores-1:0] claim_i,
+    input  logic                           claims_ready_i,
+    input  logic                           start_i,
+    input  part_idx_t   [Cfg.NumCores-1:0] core_map_i,
+    input  logic        [Cfg.NumCores-1:0] member_i,
+    input  pwr_t        [Cfg.NumParts-1:0] budget_i,
+    input  pwr_t        [Cfg.NumParts-1:0] floor_i,
+    output logic                           done_o,
+    output pwr_core_t   [Cfg.NumCores-1:0] guar_o,
+    output pwr_core_t   [Cfg.NumCores-1:0] surplus_o,
+    output eng_weight_t                    mul_a_o,
+    output pwr_t                           mul_b_o,
+    input  mul_prod_t                      mul_p_i
 );
 
   localparam int unsigned NP = Cfg.NumParts;
@@ -207,13 +210,6 @@ module kpc_alloc_core
   // Saturate to a core budget
   function automatic pwr_core_t sat_core(input logic [PwrCoreW:0] value);
     return value[PwrCoreW] ? '1 : value[PwrCoreW-1:0];
-  endfunction
-
-  // Multiply by a 16-bit fraction and drop the fraction bits
-  function automatic pwr_t scale_share(input pwr_t residue, input logic [15:0] fraction);
-    logic [PwrW+15:0] product;
-    product = residue * fraction;
-    return pwr_t'(product >> 16);
   endfunction
 
   // The trial level of a partition is its level with the bit under test set
@@ -422,7 +418,7 @@ module kpc_alloc_core
       m1_item_q <= m0_item_q;
       m1_one_q <= m0_one_q;
       m1_res_q <= m0_res_q;
-      m1_prod_q <= scale_share(m0_res_q, m0_recip_q);
+      m1_prod_q <= pwr_t'(mul_p_i >> EngWeightW);
 
       share_end_q <= m1_valid_q && (m1_item_q == item_t'(2 * NP - 1)) && !clear_i;
       if (m1_valid_q) begin
@@ -637,6 +633,8 @@ module kpc_alloc_core
   assign done_o    = (state_q == StDone);
   assign guar_o    = guar_q;
   assign surplus_o = surplus_q;
+  assign mul_a_o   = m0_recip_q;
+  assign mul_b_o   = m0_res_q;
 
   // Assertions
 `ifndef SYNTHESIS

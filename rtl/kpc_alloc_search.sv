@@ -20,19 +20,20 @@ module kpc_alloc_search
     output logic                            grant_valid_o,
     output part_idx_t                       grant_idx_o,
     output pwr_t                            grant_o,
-    output pwr_t                            remain_o
+    output pwr_t                            remain_o,
+    output eng_weight_t                     mul_a_o,
+    output pwr_t                            mul_b_o,
+    input  mul_prod_t                       mul_p_i
 );
 
   localparam int unsigned NP = Cfg.NumParts;
   localparam int unsigned IdxW = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned LevelBits = 24;
-  localparam int unsigned WeightBits = 16;
-  localparam int unsigned ProdW = WeightBits + LevelBits;
+  localparam int unsigned ProdW = MulW;
   localparam int unsigned AccW = PwrW + IdxW + 1;
   localparam int unsigned BitW = $clog2(LevelBits);
 
   typedef logic [IdxW-1:0] idx_t;
-  typedef logic [WeightBits-1:0] eng_weight_t;
   typedef logic [LevelBits-1:0] level_t;
   typedef logic [AccW-1:0] acc_t;
 
@@ -121,7 +122,7 @@ module kpc_alloc_search
       s2_last_q  <= s1_last_q;
       s2_idx_q   <= s1_idx_q;
       s2_claim_q <= s1_claim_q;
-      s2_prod_q  <= s1_weight_q * trial_q;
+      s2_prod_q  <= mul_p_i;
     end
   end
 
@@ -285,6 +286,8 @@ module kpc_alloc_search
   assign grant_idx_o = part_idx_t'(s4_idx_q);
   assign grant_o = remain_diff[PwrW] ? remain_q : s4_value_q;
   assign remain_o = remain_q;
+  assign mul_a_o  = s1_weight_q;
+  assign mul_b_o  = trial_q;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -335,4 +335,11 @@ package kpc_pkg;
 
   typedef logic [PwrCoresW-1:0] pwr_cores_t;
 
+  // Shared multiplier of the allocator, a 16-bit weight or fraction times a power value
+  localparam int unsigned EngWeightW = 16;
+  localparam int unsigned MulW = EngWeightW + PwrW;
+
+  typedef logic [EngWeightW-1:0] eng_weight_t;
+  typedef logic [MulW-1:0] mul_prod_t;
+
 endpackage
