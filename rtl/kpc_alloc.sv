@@ -34,13 +34,13 @@ module kpc_alloc
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned IdxW = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
-  localparam int unsigned WeightBits = 16;
   localparam int unsigned BoundCycles = 2000;
 
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [CoreW-1:0] core_t;
   typedef logic [CoreW:0] core_count_t;
   typedef logic [IdxW:0] step_t;
+  typedef logic [$clog2(BoundCycles)+1:0] cycle_count_t;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -81,8 +81,8 @@ module kpc_alloc
   logic eng_start_q;
   logic eng_floor_q;
   pwr_t eng_budget_q;
-  logic [4:0] eng_shift_q;
-  logic [4:0] eng_claim_shift_q;
+  shift_t eng_shift_q;
+  shift_t eng_claim_shift_q;
   pwr_t [NP-1:0] eng_claim_q;
   part_weight_t [NP-1:0] part_weight;
   logic eng_done;
@@ -143,17 +143,17 @@ module kpc_alloc
   pwr_t mul_b;
   mul_prod_t mul_p;
 
-  logic [4:0] claim_shift;
+  shift_t claim_shift;
   idx_t [NP-1:0] order_pos;
-  logic [4:0] remain_bits;
+  shift_t remain_bits;
 
   // Count significant bits
-  function automatic logic [4:0] bit_length(input pwr_t value);
-    logic [4:0] length;
+  function automatic shift_t bit_length(input pwr_t value);
+    shift_t length;
     length = '0;
     for (int i = 0; i < PwrW; i++) begin
       if (value[i]) begin
-        length = 5'(i + 1);
+        length = shift_t'(i + 1);
       end
     end
     return length;
@@ -226,14 +226,14 @@ module kpc_alloc
 
   // Normalize the floor claims to 16-bit engine weights
   always_comb begin
-    pwr_t claim_or;
-    logic [4:0] length;
+    pwr_t   claim_or;
+    shift_t length;
     claim_or = '0;
     for (int p = 0; p < NP; p++) begin
       claim_or = claim_or | eng_claim_q[p];
     end
     length = bit_length(claim_or);
-    claim_shift = (length > 5'(WeightBits)) ? (length - 5'(WeightBits)) : '0;
+    claim_shift = (length > shift_t'(EngWeightW)) ? (length - shift_t'(EngWeightW)) : '0;
   end
 
   assign remain_bits = bit_length(serial_remain_q);
@@ -282,7 +282,7 @@ module kpc_alloc
         eng_start_q       <= 1'b1;
         eng_floor_q       <= 1'b1;
         eng_budget_q      <= limit_q;
-        eng_shift_q       <= 5'd24 - claim_shift;
+        eng_shift_q       <= shift_t'(PwrW) - claim_shift;
         eng_claim_shift_q <= claim_shift;
       end
 
@@ -298,7 +298,7 @@ module kpc_alloc
         eng_start_q  <= !strict;
         eng_floor_q  <= 1'b0;
         eng_budget_q <= serial_remain_q;
-        eng_shift_q  <= 5'd24 - remain_bits;
+        eng_shift_q  <= shift_t'(PwrW) - remain_bits;
         order_pos_q  <= order_pos;
       end
     end
@@ -596,7 +596,7 @@ module kpc_alloc
   pwr_t unmapped_pub_q;
   pwr_t [ND-1:0] cap_pub_q;
   pwr_t [ND-1:0] sust_pub_q;
-  logic [15:0] run_cycles_q;
+  cycle_count_t run_cycles_q;
   logic [PwrW+IdxW:0] part_sum;
   logic [NP-1:0][PwrW+1:0] core_sum;
   logic [ND-1:0][PwrW+1:0] dom_sum;
@@ -620,7 +620,7 @@ module kpc_alloc
       if (start) begin
         run_cycles_q <= '0;
       end else if (busy_q && (run_cycles_q != '1)) begin
-        run_cycles_q <= run_cycles_q + 16'd1;
+        run_cycles_q <= run_cycles_q + cycle_count_t'(1);
       end
     end
   end
@@ -661,7 +661,7 @@ module kpc_alloc
 
   a_done_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |-> run_cycles_q < 16'(BoundCycles));
+      busy_q |-> run_cycles_q < cycle_count_t'(BoundCycles));
 
   a_done_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> !busy_q);

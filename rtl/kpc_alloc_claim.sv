@@ -10,7 +10,7 @@ module kpc_alloc_claim
     input  logic                          clear_i,
     input  logic                          avg_valid_i,
     input  pwr_core_t  [Cfg.NumCores-1:0] core_avg_i,
-    input  logic       [             7:0] headroom_i,
+    input  headroom_t                     headroom_i,
     input  logic       [Cfg.NumCores-1:0] member_i,
     output pwr_core_t  [Cfg.NumCores-1:0] claim_o,
     output pwr_cores_t                    unmapped_o,
@@ -32,7 +32,7 @@ module kpc_alloc_claim
   pwr_core_t c1_frac_q;
   // The fraction bits of the headroom product are dropped
   // verilator lint_off UNUSEDSIGNAL
-  logic [PwrCoreW+7:0] product;
+  logic [PwrCoreW+HeadroomW-1:0] product;
   // verilator lint_on UNUSEDSIGNAL
   pwr_core_t [NC-1:0] claim_q;
   pwr_cores_t unmapped_q;
@@ -87,7 +87,7 @@ module kpc_alloc_claim
       c1_last_q  <= core_q == core_t'(NC - 1);
       c1_core_q  <= core_q;
       c1_avg_q   <= core_avg_i[core_q];
-      c1_frac_q  <= product[PwrCoreW+7:8];
+      c1_frac_q  <= product[PwrCoreW+HeadroomW-1:HeadroomW];
       if (c1_valid_q) begin
         claim_q[c1_core_q] <= sat_core({1'b0, c1_avg_q} + {1'b0, c1_frac_q});
         unmapped_q <= ((c1_core_q == '0) ? '0 : unmapped_q) +

@@ -27,7 +27,8 @@ module kpc_alloc_core
   localparam int unsigned NC = Cfg.NumCores;
   localparam int unsigned Lanes = (NC >= 4) ? 4 : NC;
   localparam int unsigned Beats = NC / Lanes;
-  localparam int unsigned HalfLanes = (Lanes + 1) / 2;
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfLanes = (Lanes + 1) / Halves;
   localparam int unsigned BeatW = (Beats > 1) ? $clog2(Beats) : 1;
   localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
   localparam int unsigned CoreCountW = $clog2(NC + 1);
@@ -42,7 +43,7 @@ module kpc_alloc_core
   typedef logic [PartW-1:0] part_t;
   typedef logic [ItemW-1:0] item_t;
   typedef logic [SumW-1:0] acc_t;
-  typedef logic [3:0] bit_t;
+  typedef logic [$clog2(LevelBits)-1:0] bit_t;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -54,8 +55,8 @@ module kpc_alloc_core
   } state_e;
 
   // Look up floor(65536 / n), saturated to 16 bits
-  function automatic logic [15:0] recip(input count_t n);
-    logic [15:0] value;
+  function automatic eng_weight_t recip(input count_t n);
+    eng_weight_t value;
     unique case (int'(n))
       1: value = 16'd65535;
       2: value = 16'd32768;
@@ -126,8 +127,8 @@ module kpc_alloc_core
   logic k3_valid_q;
   logic k3_first_q;
   logic k3_last_q;
-  logic [NP-1:0][1:0][PwrCoreW:0] k3_tot_q;
-  logic [NP-1:0][1:0][PwrCoreW:0] k3_guar_q;
+  logic [NP-1:0][Halves-1:0][PwrCoreW:0] k3_tot_q;
+  logic [NP-1:0][Halves-1:0][PwrCoreW:0] k3_guar_q;
 
   logic k4_valid_q;
   logic k4_first_q;
@@ -148,12 +149,12 @@ module kpc_alloc_core
   item_t ms_item_q;
   pwr_t ms_base_q;
   acc_t ms_used_q;
-  logic [15:0] ms_recip_q;
+  eng_weight_t ms_recip_q;
   logic m0_valid_q;
   logic m0_one_q;
   item_t m0_item_q;
   pwr_t m0_res_q;
-  logic [15:0] m0_recip_q;
+  eng_weight_t m0_recip_q;
   logic m1_valid_q;
   logic m1_one_q;
   item_t m1_item_q;
@@ -276,7 +277,7 @@ module kpc_alloc_core
       k3_first_q <= k2_first_q;
       k3_last_q  <= k2_last_q;
       for (int p = 0; p < NP; p++) begin
-        for (int h = 0; h < 2; h++) begin
+        for (int h = 0; h < Halves; h++) begin
           logic [PwrCoreW:0] half_tot;
           logic [PwrCoreW:0] half_guar;
           half_tot  = '0;

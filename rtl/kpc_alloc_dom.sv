@@ -22,14 +22,17 @@ module kpc_alloc_dom
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned CPD = Cfg.CoresPerDomain;
   localparam int unsigned Slots = 4;
+  localparam int unsigned Pairs = Slots / 2;
   localparam int unsigned DomW = (ND > 1) ? $clog2(ND) : 1;
   localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
   localparam int unsigned DomShift = (CPD > 1) ? $clog2(CPD) : 0;
   localparam int unsigned RoomW = 18;
   localparam logic [RoomW-1:0] RoomMax = '1;
   // floor(v / 3) = (v * 349526) >> 20 holds exactly for every v below 2^18
-  localparam logic [18:0] Third = 19'd349526;
+  localparam int unsigned ThirdW = 19;
+  localparam logic [ThirdW-1:0] Third = ThirdW'(349526);
   localparam int unsigned ThirdShift = 20;
+  localparam int unsigned LevelStages = 12;
 
   typedef logic [DomW-1:0] dom_t;
   typedef logic [CoreW-1:0] core_t;
@@ -54,15 +57,15 @@ module kpc_alloc_dom
   logic [CoreW:0] core_q;
 
   // Level pipeline, one domain per cycle
-  logic [11:0] valid_q;
-  dom_t [11:0] dom_idx_q;
+  logic [LevelStages-1:0] valid_q;
+  dom_t [LevelStages-1:0] dom_idx_q;
 
   pwr_core_t [Slots-1:0] d1_guar_q;
   pwr_core_t [Slots-1:0] d1_surplus_q;
   pwr_t d1_cap_q;
   pwr_t d1_sust_q;
-  logic [1:0][PwrCoreW:0] d1_guar_pair_q;
-  logic [1:0][PwrCoreW:0] d1_surplus_pair_q;
+  logic [Pairs-1:0][PwrCoreW:0] d1_guar_pair_q;
+  logic [Pairs-1:0][PwrCoreW:0] d1_surplus_pair_q;
 
   pwr_core_t [Slots-1:0] d2_guar_q;
   pwr_core_t [Slots-1:0] d2_surplus_q;
@@ -138,6 +141,7 @@ module kpc_alloc_dom
   logic [PwrW:0] remain_diff;
   room_diff_t d10_rest3;
   pwr_t d2_guar_pwr;
+  dom_t last_dom;
   pwr_t clip_source;
   room_t clip_budget;
   pwr_t dom_limit;
@@ -173,8 +177,8 @@ module kpc_alloc_dom
       d1_guar_pair_q    <= '0;
       d1_surplus_pair_q <= '0;
     end else begin
-      valid_q <= clear_i ? '0 : {valid_q[10:0], (state_q == StLevel) && (dom_q < (DomW + 1)'(ND))};
-      dom_idx_q <= {dom_idx_q[10:0], dom_t'(dom_q)};
+      valid_q <= clear_i ? '0 : {valid_q[LevelStages-2:0], (state_q == StLevel) && (dom_q < (DomW + 1)'(ND))};
+      dom_idx_q <= {dom_idx_q[LevelStages-2:0], dom_t'(dom_q)};
       for (int k = 0; k < Slots; k++) begin
         if (k < int'(CPD)) begin
           d1_guar_q[k]    <= guar_i[int'(dom_t'(dom_q))*CPD+k];
@@ -186,7 +190,7 @@ module kpc_alloc_dom
       end
       d1_cap_q  <= cap_i[dom_t'(dom_q)];
       d1_sust_q <= sust_i[dom_t'(dom_q)];
-      for (int h = 0; h < 2; h++) begin
+      for (int h = 0; h < Pairs; h++) begin
         logic [PwrCoreW:0] guar_pair;
         logic [PwrCoreW:0] surplus_pair;
         guar_pair    = '0;
@@ -355,6 +359,8 @@ module kpc_alloc_dom
   end
 
   // Keep the level and mode of each domain
+  assign last_dom = dom_idx_q[LevelStages-1];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q     <= '0;
@@ -362,11 +368,11 @@ module kpc_alloc_dom
       oversub_q   <= '0;
       level_end_q <= 1'b0;
     end else begin
-      level_end_q <= valid_q[11] && (dom_idx_q[11] == dom_t'(ND - 1)) && !clear_i;
-      if (valid_q[11]) begin
-        level_q[dom_idx_q[11]]    <= (d12_max01_q < d12_max23_q) ? d12_max23_q : d12_max01_q;
-        dom_mode_q[dom_idx_q[11]] <= mode_q[12];
-        oversub_q[dom_idx_q[11]]  <= (mode_q[12] == ModeGuar);
+      level_end_q <= valid_q[LevelStages-1] && (last_dom == dom_t'(ND - 1)) && !clear_i;
+      if (valid_q[LevelStages-1]) begin
+        level_q[last_dom]    <= (d12_max01_q < d12_max23_q) ? d12_max23_q : d12_max01_q;
+        dom_mode_q[last_dom] <= mode_q[12];
+        oversub_q[last_dom]  <= (mode_q[12] == ModeGuar);
       end
     end
   end

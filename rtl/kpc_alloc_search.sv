@@ -10,11 +10,11 @@ module kpc_alloc_search
     input  logic                            clear_i,
     input  logic                            start_i,
     input  pwr_t                            budget_i,
-    input  logic         [             4:0] shift_i,
+    input  shift_t                          shift_i,
     input  pwr_t         [Cfg.NumParts-1:0] claim_i,
     input  part_weight_t [Cfg.NumParts-1:0] weight_i,
     input  logic                            floor_i,
-    input  logic         [             4:0] claim_shift_i,
+    input  shift_t                          claim_shift_i,
     output logic                            done_o,
     output logic                            fit_o,
     output logic                            grant_valid_o,
@@ -301,7 +301,7 @@ module kpc_alloc_search
   ));
 
   a_shift_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StIdle |-> shift_i <= 5'd24);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StIdle |-> shift_i <= shift_t'(LevelBits));
 `endif
 
 endmodule
