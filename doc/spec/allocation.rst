@@ -6,18 +6,19 @@ control period and then splits each partition's budget over its cores. It
 starts on the period strobe when capping is enabled, runs a floor phase over
 the partitions, waits for the period's core averages, reserves the power of
 leaking idle cores and unmapped cores, runs a surplus phase over the
-partitions and then the core phase, and publishes every budget in one cycle with a ``done_o``
-pulse. The worst case is 1,024 cycles from the strobe to ``done_o`` at the
-full size when the averages arrive within 64 cycles of the strobe, as the
-power estimator guarantees, against the 2,000 cycles allowed by the
-specification.
+partitions and then the core phase, and publishes every budget in one cycle
+with a ``done_o`` pulse. The worst case is 1,024 cycles from the strobe to
+``done_o`` at the full size when the averages arrive within 64 cycles of the
+strobe, as the power estimator guarantees, against the 2,000 cycles allowed by
+the specification.
 
 Every phase hands out budget through a remaining-budget register that starts
-at the phase's budget and is reduced by each grant, and a grant is never larger
-than what remains. The sum of the partition budgets plus the power reserved for
-unmapped cores therefore never exceeds the socket limit, a partition's core budgets never exceed its budget, and a
-domain's core budgets never exceed the bound that its cap and sustained limit
-set (see Domain caps), whatever the search found.
+at the phase's budget and is reduced by each grant, and a grant is never
+larger than what remains. The sum of the partition budgets plus the power
+reserved for unmapped cores therefore never exceeds the socket limit, a
+partition's core budgets never exceed its budget, and a domain's core budgets
+never exceed the bound that its cap and sustained limit set (see Domain caps),
+whatever the search found.
 
 All power values are unsigned with 1 LSB = 2^-10 W. Partition values are 24
 bits and core values are 16 bits.
@@ -139,10 +140,10 @@ when ``core_map_i[c]`` = p and p is in use. A build with fewer than eight
 partitions (``Cfg.NumParts`` < 8) has no partition at or above
 ``Cfg.NumParts``, so a core whose map entry names one belongs to no partition,
 whatever ``parts_in_use`` holds. It is treated like a core mapped to a
-partition not in use. The effective demand of partition
-p is its DEMAND register if p is in use and at least one core belongs to it,
-and 0 otherwise. Below, d_p is the effective demand, g_p the guarantee, k_p
-the cap and w_p the 8-bit weight.
+partition not in use. The effective demand of partition p is its DEMAND
+register if p is in use and at least one core belongs to it, and 0 otherwise.
+Below, d_p is the effective demand, g_p the guarantee, k_p the cap and w_p the
+8-bit weight.
 
 Partition phases
 ----------------
@@ -272,8 +273,8 @@ are bounded as follows.
    * - Case
      - Bound on abs(P_p - exact P_p), every partition
    * - Floor claims fit in L
-     - F_p and R_p are exact. The surplus error is below 8 * (w_max * 2^-sh + 1),
-       which is at most L/4096 + 8 LSB.
+     - F_p and R_p are exact. The surplus error is below
+       8 * (w_max * 2^-sh + 1), which is at most L/4096 + 8 LSB.
    * - Floor claims exceed L
      - L/2048 + 32 LSB. The 16-bit engine weights change each share by at
        most 9 * 2^-15 of L, and the floor and grant rounding by a few LSB.
