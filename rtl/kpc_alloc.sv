@@ -18,10 +18,8 @@ module kpc_alloc
     input  logic                            avg_valid_i,
     input  pwr_core_t  [  Cfg.NumCores-1:0] core_avg_i,
     input  pwr_t       [Cfg.NumDomains-1:0] dom_cap_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  pwr_t       [Cfg.NumDomains-1:0] dom_sust_pwr_i,
     input  pwr_core_t  [  Cfg.NumCores-1:0] core_leak_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                            busy_o,
     output logic                            done_o,
     output pwr_t       [  Cfg.NumParts-1:0] part_budget_o,
@@ -35,23 +33,26 @@ module kpc_alloc
   localparam int unsigned NC = Cfg.NumCores;
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned IdxW = (NP > 1) ? $clog2(NP) : 1;
-  localparam int unsigned WeightBits = 16;
+  localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
   localparam int unsigned BoundCycles = 2000;
 
   typedef logic [IdxW-1:0] idx_t;
-  typedef logic [WeightBits-1:0] eng_weight_t;
+  typedef logic [CoreW-1:0] core_t;
+  typedef logic [CoreW:0] core_count_t;
+  typedef logic [IdxW:0] step_t;
+  typedef logic [$clog2(BoundCycles)+1:0] cycle_count_t;
 
   typedef enum logic [3:0] {
     StIdle,
     StSetupLimit,
-    StSetupMin,
     StSetupClaim,
     StSetupWeight,
     StFloor,
+    StReserveWait,
+    StReserve,
     StSurplusSetup,
     StSurplus,
     StStrict,
-    StSum,
     StCore,
     StDomain
   } state_e;
@@ -65,10 +66,10 @@ module kpc_alloc
   pwr_t plat_limit_q;
   pwr_t limit_q;
   pwr_t [ND-1:0] dom_cap_q;
+  pwr_t [ND-1:0] dom_sust_q;
   pwr_t [NP-1:0] demand_q;
-  pwr_t [NP-1:0] dmin_g_q;
   pwr_t [NP-1:0] dmin_cap_q;
-  pwr_t [NP-1:0] floor_claim_q;
+  logic [NC-1:0] member;
   logic [NC-1:0] member_q;
   logic map_error_q;
   logic [NP-1:0] in_use;
@@ -78,53 +79,81 @@ module kpc_alloc
 
   // Search engine operands
   logic eng_start_q;
+  logic eng_floor_q;
   pwr_t eng_budget_q;
-  logic [4:0] eng_shift_q;
+  shift_t eng_shift_q;
+  shift_t eng_claim_shift_q;
   pwr_t [NP-1:0] eng_claim_q;
-  eng_weight_t [NP-1:0] eng_weight_q;
+  part_weight_t [NP-1:0] part_weight;
   logic eng_done;
   logic eng_fit;
-  pwr_t [NP-1:0] eng_grant;
+  logic eng_grant_valid;
+  part_idx_t eng_grant_idx;
+  pwr_t eng_grant;
   pwr_t eng_remain;
 
   // Phase results
   pwr_t [NP-1:0] floor_q;
   pwr_t floor_remain_q;
-  pwr_t [NP-1:0] surplus_q;
   pwr_t [NP-1:0] budget_q;
   logic oversub_q;
+  logic budget_wr;
+  idx_t budget_idx;
+  pwr_t budget_base;
+  pwr_t budget_add;
 
-  // Strict priority
+  // Leakage of the cores of each partition
+  core_count_t leak_walk_q;
+  pwr_cores_t [NP-1:0] leak_sum_q;
+
+  // Serial grants, reservations in index order and strict priority in rank order
   idx_t [NP-1:0] order_pos_q;
-  logic [IdxW:0] strict_step_q;
-  logic strict_issue_valid_q;
-  idx_t strict_part_q;
-  pwr_t strict_claim_q;
-  pwr_t strict_remain_q;
-  logic [PwrW:0] strict_diff;
+  step_t serial_step_q;
+  logic serial_valid_q;
+  idx_t serial_part_q;
+  pwr_t serial_claim_q;
+  pwr_t serial_rest_q;
+  logic serial_zero_q;
+  pwr_t serial_remain_q;
+  logic [PwrW:0] serial_diff;
+  pwr_t serial_grant;
+  pwr_t unmapped_res_q;
+  pwr_t serial_leak;
+  pwr_t serial_floor;
+  pwr_t serial_top;
 
   // Core and domain phases
   pwr_core_t [NC-1:0] core_claim;
   logic claims_ready;
   logic core_start_q;
   logic core_done;
+  pwr_cores_t unmapped;
   pwr_core_t [NC-1:0] core_guar;
   pwr_core_t [NC-1:0] core_surplus;
   logic dom_done;
   pwr_core_t [NC-1:0] dom_budget;
   logic [ND-1:0] dom_oversub;
 
-  logic [4:0] claim_shift;
+  // Shared multiplier
+  eng_weight_t eng_mul_a;
+  pwr_t eng_mul_b;
+  eng_weight_t core_mul_a;
+  pwr_t core_mul_b;
+  eng_weight_t mul_a;
+  pwr_t mul_b;
+  mul_prod_t mul_p;
+
+  shift_t claim_shift;
   idx_t [NP-1:0] order_pos;
-  logic [4:0] remain_bits;
+  shift_t remain_bits;
 
   // Count significant bits
-  function automatic logic [4:0] bit_length(input pwr_t value);
-    logic [4:0] length;
+  function automatic shift_t bit_length(input pwr_t value);
+    shift_t length;
     length = '0;
     for (int i = 0; i < PwrW; i++) begin
       if (value[i]) begin
-        length = 5'(i + 1);
+        length = shift_t'(i + 1);
       end
     end
     return length;
@@ -150,6 +179,13 @@ module kpc_alloc
     end
   end
 
+  // A reduced build has no partition at or above NP, so such an entry maps nowhere
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      member[c] = (int'(core_map_i[c]) < int'(glob_i.parts_in_use)) && (int'(core_map_i[c]) < NP);
+    end
+  end
+
   // Sample the platform limit at the strobe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,62 +198,45 @@ module kpc_alloc
   // Read the active registers after the strobe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_q       <= '0;
-      dom_cap_q     <= '0;
-      demand_q      <= '0;
-      member_q      <= '0;
-      map_error_q   <= 1'b0;
-      dmin_g_q      <= '0;
-      dmin_cap_q    <= '0;
-      floor_claim_q <= '0;
+      limit_q     <= '0;
+      dom_cap_q   <= '0;
+      dom_sust_q  <= '0;
+      demand_q    <= '0;
+      member_q    <= '0;
+      map_error_q <= 1'b0;
     end else begin
       if (state_q == StSetupLimit) begin
         limit_q     <= (glob_i.socket_limit < plat_limit_q) ? glob_i.socket_limit : plat_limit_q;
         dom_cap_q   <= dom_cap_i;
+        dom_sust_q  <= dom_sust_pwr_i;
         map_error_q <= 1'b0;
         for (int p = 0; p < NP; p++) begin
           demand_q[p] <= (in_use[p] && has_core[p]) ? part_i[p].demand : '0;
         end
         for (int c = 0; c < NC; c++) begin
-          member_q[c] <= (int'(core_map_i[c]) < int'(glob_i.parts_in_use));
-          if (int'(core_map_i[c]) >= int'(glob_i.parts_in_use)) begin
+          member_q[c] <= member[c];
+          if (!member[c]) begin
             map_error_q <= 1'b1;
           end
         end
       end
 
-      if (state_q == StSetupMin) begin
-        for (int p = 0; p < NP; p++) begin
-          dmin_g_q[p]   <= (demand_q[p] < part_i[p].guarantee) ? demand_q[p] : part_i[p].guarantee;
-          dmin_cap_q[p] <= (demand_q[p] < part_i[p].cap) ? demand_q[p] : part_i[p].cap;
-        end
-      end
-
-      if (state_q == StSetupClaim) begin
-        for (int p = 0; p < NP; p++) begin
-          if (hard_cap && (part_i[p].cap < dmin_g_q[p])) begin
-            floor_claim_q[p] <= part_i[p].cap;
-          end else begin
-            floor_claim_q[p] <= dmin_g_q[p];
-          end
-        end
-      end
     end
   end
 
   // Normalize the floor claims to 16-bit engine weights
   always_comb begin
-    pwr_t claim_or;
-    logic [4:0] length;
+    pwr_t   claim_or;
+    shift_t length;
     claim_or = '0;
     for (int p = 0; p < NP; p++) begin
-      claim_or = claim_or | floor_claim_q[p];
+      claim_or = claim_or | eng_claim_q[p];
     end
     length = bit_length(claim_or);
-    claim_shift = (length > 5'(WeightBits)) ? (length - 5'(WeightBits)) : '0;
+    claim_shift = (length > shift_t'(EngWeightW)) ? (length - shift_t'(EngWeightW)) : '0;
   end
 
-  assign remain_bits = bit_length(floor_remain_q);
+  assign remain_bits = bit_length(serial_remain_q);
 
   // Rank the partitions for strict priority, ties by index
   always_comb begin
@@ -235,114 +254,204 @@ module kpc_alloc
   // Load the engine for each phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eng_start_q  <= 1'b0;
-      eng_budget_q <= '0;
-      eng_shift_q  <= '0;
-      eng_claim_q  <= '0;
-      eng_weight_q <= '0;
-      order_pos_q  <= '0;
+      eng_start_q       <= 1'b0;
+      eng_floor_q       <= 1'b0;
+      eng_budget_q      <= '0;
+      eng_shift_q       <= '0;
+      eng_claim_shift_q <= '0;
+      eng_claim_q       <= '0;
+      dmin_cap_q        <= '0;
+      order_pos_q       <= '0;
     end else begin
       eng_start_q <= 1'b0;
 
-      if (state_q == StSetupWeight) begin
-        eng_start_q  <= 1'b1;
-        eng_budget_q <= limit_q;
-        eng_shift_q  <= 5'd24 - claim_shift;
+      // Floor claims, bounded by the cap in hard-cap mode
+      if (state_q == StSetupClaim) begin
         for (int p = 0; p < NP; p++) begin
-          eng_claim_q[p]  <= floor_claim_q[p];
-          eng_weight_q[p] <= eng_weight_t'(floor_claim_q[p] >> claim_shift);
+          pwr_t claim;
+          claim = (demand_q[p] < part_i[p].guarantee) ? demand_q[p] : part_i[p].guarantee;
+          if (hard_cap && (part_i[p].cap < claim)) begin
+            claim = part_i[p].cap;
+          end
+          eng_claim_q[p] <= claim;
+          dmin_cap_q[p]  <= (demand_q[p] < part_i[p].cap) ? demand_q[p] : part_i[p].cap;
+        end
+      end
+
+      if (state_q == StSetupWeight) begin
+        eng_start_q       <= 1'b1;
+        eng_floor_q       <= 1'b1;
+        eng_budget_q      <= limit_q;
+        eng_shift_q       <= shift_t'(PwrW) - claim_shift;
+        eng_claim_shift_q <= claim_shift;
+      end
+
+      if (serial_valid_q && (state_q == StReserve)) begin
+        if (serial_zero_q || (serial_rest_q <= serial_grant)) begin
+          eng_claim_q[serial_part_q] <= '0;
+        end else begin
+          eng_claim_q[serial_part_q] <= serial_rest_q - serial_grant;
         end
       end
 
       if (state_q == StSurplusSetup) begin
         eng_start_q  <= !strict;
-        eng_budget_q <= floor_remain_q;
-        eng_shift_q  <= 5'd24 - remain_bits;
-        for (int p = 0; p < NP; p++) begin
-          if (!strict && (part_i[p].weight == '0)) begin
-            eng_claim_q[p] <= '0;
-          end else begin
-            eng_claim_q[p] <= (hard_cap ? dmin_cap_q[p] : demand_q[p]) - floor_q[p];
-          end
-          eng_weight_q[p] <= eng_weight_t'(part_i[p].weight);
-        end
-        order_pos_q <= order_pos;
+        eng_floor_q  <= 1'b0;
+        eng_budget_q <= serial_remain_q;
+        eng_shift_q  <= shift_t'(PwrW) - remain_bits;
+        order_pos_q  <= order_pos;
       end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      part_weight[p] = part_i[p].weight;
     end
   end
 
   kpc_alloc_search #(
       .Cfg(Cfg)
   ) u_search (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (start),
-      .start_i (eng_start_q),
-      .budget_i(eng_budget_q),
-      .shift_i (eng_shift_q),
-      .claim_i (eng_claim_q),
-      .weight_i(eng_weight_q),
-      .done_o  (eng_done),
-      .fit_o   (eng_fit),
-      .grant_o (eng_grant),
-      .remain_o(eng_remain)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (start),
+      .start_i      (eng_start_q),
+      .budget_i     (eng_budget_q),
+      .shift_i      (eng_shift_q),
+      .claim_i      (eng_claim_q),
+      .weight_i     (part_weight),
+      .floor_i      (eng_floor_q),
+      .claim_shift_i(eng_claim_shift_q),
+      .done_o       (eng_done),
+      .fit_o        (eng_fit),
+      .grant_valid_o(eng_grant_valid),
+      .grant_idx_o  (eng_grant_idx),
+      .grant_o      (eng_grant),
+      .remain_o     (eng_remain),
+      .mul_a_o      (eng_mul_a),
+      .mul_b_o      (eng_mul_b),
+      .mul_p_i      (mul_p)
   );
 
-  // Serve strict priority in rank order
-  assign strict_diff = {1'b0, strict_remain_q} - {1'b0, strict_claim_q};
+  // Sum the leakage of each partition, one core per cycle from the strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_walk_q <= core_count_t'(NC);
+      leak_sum_q  <= '0;
+    end else if (start) begin
+      leak_walk_q <= '0;
+      leak_sum_q  <= '0;
+    end else if (leak_walk_q < core_count_t'(NC)) begin
+      leak_walk_q <= leak_walk_q + core_count_t'(1);
+      if (member[core_t'(leak_walk_q)]) begin
+        leak_sum_q[idx_t'(core_map_i[core_t'(leak_walk_q)])] <=
+            leak_sum_q[idx_t'(core_map_i[core_t'(leak_walk_q)])] +
+            pwr_cores_t'(core_leak_i[core_t'(leak_walk_q)]);
+      end
+    end
+  end
+
+  // Select the partition of this reservation step
+  assign serial_leak = PwrW'(leak_sum_q[idx_t'(serial_step_q)]);
+  assign serial_floor = floor_q[idx_t'(serial_step_q)];
+  assign serial_top   = hard_cap ? dmin_cap_q[idx_t'(serial_step_q)] :
+      demand_q[idx_t'(serial_step_q)];
+
+  // Grant one partition per cycle through the remaining budget
+  assign serial_diff = {1'b0, serial_remain_q} - {1'b0, serial_claim_q};
+  assign serial_grant = serial_diff[PwrW] ? serial_remain_q : serial_claim_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      strict_step_q        <= '0;
-      strict_issue_valid_q <= 1'b0;
-      strict_part_q        <= '0;
-      strict_claim_q       <= '0;
-      strict_remain_q      <= '0;
+      serial_step_q   <= '0;
+      serial_valid_q  <= 1'b0;
+      serial_part_q   <= '0;
+      serial_claim_q  <= '0;
+      serial_rest_q   <= '0;
+      serial_zero_q   <= 1'b0;
+      serial_remain_q <= '0;
+      unmapped_res_q  <= '0;
     end else begin
-      strict_issue_valid_q <= 1'b0;
+      serial_valid_q <= 1'b0;
+
+      // Reserve the power of unmapped cores first
+      if ((state_q == StReserveWait) && claims_ready && (leak_walk_q == core_count_t'(NC))) begin
+        serial_step_q <= '0;
+        if (PwrW'(unmapped) > floor_remain_q) begin
+          unmapped_res_q  <= floor_remain_q;
+          serial_remain_q <= '0;
+        end else begin
+          unmapped_res_q  <= PwrW'(unmapped);
+          serial_remain_q <= floor_remain_q - PwrW'(unmapped);
+        end
+      end
+
+      if ((state_q == StReserve) && (serial_step_q < step_t'(NP))) begin
+        serial_step_q  <= serial_step_q + step_t'(1);
+        serial_valid_q <= 1'b1;
+        serial_part_q  <= idx_t'(serial_step_q);
+        serial_claim_q <= (serial_leak > serial_floor) ? serial_leak - serial_floor : '0;
+        serial_rest_q  <= serial_top - serial_floor;
+        serial_zero_q  <= !strict && (part_i[idx_t'(serial_step_q)].weight == '0);
+      end
+
       if (state_q == StSurplusSetup) begin
-        strict_step_q   <= '0;
-        strict_remain_q <= floor_remain_q;
-      end else if ((state_q == StStrict) && (strict_step_q < (IdxW + 1)'(NP))) begin
-        strict_step_q        <= strict_step_q + (IdxW + 1)'(1);
-        strict_issue_valid_q <= 1'b1;
+        serial_step_q <= '0;
+      end
+
+      if ((state_q == StStrict) && (serial_step_q < step_t'(NP))) begin
+        serial_step_q  <= serial_step_q + step_t'(1);
+        serial_valid_q <= 1'b1;
         for (int p = 0; p < NP; p++) begin
-          if (order_pos_q[p] == idx_t'(strict_step_q)) begin
-            strict_part_q  <= idx_t'(p);
-            strict_claim_q <= eng_claim_q[p];
+          if (order_pos_q[p] == idx_t'(serial_step_q)) begin
+            serial_part_q  <= idx_t'(p);
+            serial_claim_q <= eng_claim_q[p];
           end
         end
       end
-      if (strict_issue_valid_q) begin
-        strict_remain_q <= strict_diff[PwrW] ? '0 : strict_diff[PwrW-1:0];
+
+      if (serial_valid_q) begin
+        serial_remain_q <= serial_diff[PwrW] ? '0 : serial_diff[PwrW-1:0];
       end
     end
   end
 
   // Collect the phase results
+  always_comb begin
+    budget_wr   = 1'b0;
+    budget_idx  = serial_part_q;
+    budget_base = budget_q[serial_part_q];
+    budget_add  = serial_grant;
+    if (serial_valid_q) begin
+      budget_wr = 1'b1;
+      if (state_q == StReserve) begin
+        budget_base = floor_q[serial_part_q];
+      end
+    end else if (eng_grant_valid && (state_q == StSurplus)) begin
+      budget_wr   = 1'b1;
+      budget_idx  = idx_t'(eng_grant_idx);
+      budget_base = budget_q[idx_t'(eng_grant_idx)];
+      budget_add  = eng_grant;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       floor_q        <= '0;
       floor_remain_q <= '0;
       oversub_q      <= 1'b0;
-      surplus_q      <= '0;
       budget_q       <= '0;
     end else begin
+      if (eng_grant_valid && (state_q == StFloor)) begin
+        floor_q[idx_t'(eng_grant_idx)] <= eng_grant;
+      end
       if ((state_q == StFloor) && eng_done) begin
-        floor_q        <= eng_grant;
         floor_remain_q <= eng_remain;
         oversub_q      <= !eng_fit;
       end
-      if ((state_q == StSurplus) && eng_done) begin
-        surplus_q <= eng_grant;
-      end
-      if (strict_issue_valid_q) begin
-        surplus_q[strict_part_q] <= strict_diff[PwrW] ? strict_remain_q : strict_claim_q;
-      end
-      if (state_q == StSum) begin
-        for (int p = 0; p < NP; p++) begin
-          budget_q[p] <= floor_q[p] + surplus_q[p];
-        end
+      if (budget_wr) begin
+        budget_q[budget_idx] <= budget_base + budget_add;
       end
     end
   end
@@ -359,21 +468,32 @@ module kpc_alloc
       end else begin
         unique case (state_q)
           StIdle:         state_q <= StIdle;
-          StSetupLimit:   state_q <= StSetupMin;
-          StSetupMin:     state_q <= StSetupClaim;
+          StSetupLimit:   state_q <= StSetupClaim;
           StSetupClaim:   state_q <= StSetupWeight;
           StSetupWeight:  state_q <= StFloor;
-          StFloor:        if (eng_done) state_q <= StSurplusSetup;
-          StSurplusSetup: state_q <= strict ? StStrict : StSurplus;
-          StSurplus:      if (eng_done) state_q <= StSum;
-          StStrict: begin
-            if (strict_step_q == (IdxW + 1)'(NP) && !strict_issue_valid_q) begin
-              state_q <= StSum;
+          StFloor:        if (eng_done) state_q <= StReserveWait;
+          StReserveWait: begin
+            if (claims_ready && (leak_walk_q == core_count_t'(NC))) begin
+              state_q <= StReserve;
             end
           end
-          StSum: begin
-            core_start_q <= 1'b1;
-            state_q      <= StCore;
+          StReserve: begin
+            if (serial_step_q == step_t'(NP) && !serial_valid_q) begin
+              state_q <= StSurplusSetup;
+            end
+          end
+          StSurplusSetup: state_q <= strict ? StStrict : StSurplus;
+          StSurplus: begin
+            if (eng_done) begin
+              core_start_q <= 1'b1;
+              state_q      <= StCore;
+            end
+          end
+          StStrict: begin
+            if (serial_step_q == step_t'(NP) && !serial_valid_q) begin
+              core_start_q <= 1'b1;
+              state_q      <= StCore;
+            end
           end
           StCore:         if (core_done) state_q <= StDomain;
           StDomain:       if (dom_done) state_q <= StIdle;
@@ -392,7 +512,9 @@ module kpc_alloc
       .avg_valid_i(avg_valid_i),
       .core_avg_i (core_avg_i),
       .headroom_i (glob_i.headroom),
+      .member_i   (member_q),
       .claim_o    (core_claim),
+      .unmapped_o (unmapped),
       .ready_o    (claims_ready)
   );
 
@@ -411,8 +533,17 @@ module kpc_alloc
       .floor_i       (floor_q),
       .done_o        (core_done),
       .guar_o        (core_guar),
-      .surplus_o     (core_surplus)
+      .surplus_o     (core_surplus),
+      .mul_a_o       (core_mul_a),
+      .mul_b_o       (core_mul_b),
+      .mul_p_i       (mul_p)
   );
+
+  // Share one multiplier between the partition searches and the residue shares of the core
+  // phase, which never run together
+  assign mul_a = (state_q == StCore) ? core_mul_a : eng_mul_a;
+  assign mul_b = (state_q == StCore) ? core_mul_b : eng_mul_b;
+  assign mul_p = mul_a * mul_b;
 
   kpc_alloc_dom #(
       .Cfg(Cfg)
@@ -424,6 +555,7 @@ module kpc_alloc
       .guar_i   (core_guar),
       .surplus_i(core_surplus),
       .cap_i    (dom_cap_q),
+      .sust_i   (dom_sust_q),
       .done_o   (dom_done),
       .budget_o (dom_budget),
       .oversub_o(dom_oversub)
@@ -461,8 +593,10 @@ module kpc_alloc
   // Assertions
 `ifndef SYNTHESIS
   pwr_t limit_pub_q;
+  pwr_t unmapped_pub_q;
   pwr_t [ND-1:0] cap_pub_q;
-  logic [15:0] run_cycles_q;
+  pwr_t [ND-1:0] sust_pub_q;
+  cycle_count_t run_cycles_q;
   logic [PwrW+IdxW:0] part_sum;
   logic [NP-1:0][PwrW+1:0] core_sum;
   logic [ND-1:0][PwrW+1:0] dom_sum;
@@ -472,23 +606,27 @@ module kpc_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_pub_q  <= '0;
+      unmapped_pub_q <= '0;
       cap_pub_q    <= '0;
+      sust_pub_q   <= '0;
       run_cycles_q <= '0;
     end else begin
       if ((state_q == StDomain) && dom_done) begin
         limit_pub_q <= limit_q;
-        cap_pub_q   <= dom_cap_q;
+        unmapped_pub_q <= unmapped_res_q;
+        cap_pub_q <= dom_cap_q;
+        sust_pub_q <= dom_sust_q;
       end
       if (start) begin
         run_cycles_q <= '0;
       end else if (busy_q && (run_cycles_q != '1)) begin
-        run_cycles_q <= run_cycles_q + 16'd1;
+        run_cycles_q <= run_cycles_q + cycle_count_t'(1);
       end
     end
   end
 
   always_comb begin
-    part_sum = '0;
+    part_sum = (PwrW + IdxW + 1)'(unmapped_pub_q);
     core_sum = '0;
     dom_sum  = '0;
     for (int p = 0; p < NP; p++) begin
@@ -506,7 +644,8 @@ module kpc_alloc
       part_ok[p] = (core_sum[p] <= (PwrW + 2)'(part_budget_o[p]));
     end
     for (int d = 0; d < ND; d++) begin
-      dom_ok[d] = (dom_sum[d] <= (PwrW + 2)'(cap_pub_q[d]));
+      dom_ok[d] = (dom_sum[d] <= (PwrW + 2)'(cap_pub_q[d])) ||
+          (dom_sum[d] <= (PwrW + 2)'(sust_pub_q[d]));
     end
   end
 
@@ -522,7 +661,7 @@ module kpc_alloc
 
   a_done_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |-> run_cycles_q < 16'(BoundCycles));
+      busy_q |-> run_cycles_q < cycle_count_t'(BoundCycles));
 
   a_done_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> !busy_q);
@@ -532,7 +671,7 @@ module kpc_alloc
 
   a_surplus_claim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StSurplus |-> floor_remain_q <= limit_q);
+      state_q == StSurplus |-> serial_remain_q <= floor_remain_q);
 `endif
 
 endmodule

@@ -5,26 +5,30 @@ module kpc_alloc_core
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  pwr_core_t [Cfg.NumCores-1:0] claim_i,
-    input  logic                         claims_ready_i,
-    input  logic                         start_i,
-    input  part_idx_t [Cfg.NumCores-1:0] core_map_i,
-    input  logic      [Cfg.NumCores-1:0] member_i,
-    input  pwr_t      [Cfg.NumParts-1:0] budget_i,
-    input  pwr_t      [Cfg.NumParts-1:0] floor_i,
-    output logic                         done_o,
-    output pwr_core_t [Cfg.NumCores-1:0] guar_o,
-    output pwr_core_t [Cfg.NumCores-1:0] surplus_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  pwr_core_t   [Cfg.NumCores-1:0] claim_i,
+    input  logic                           claims_ready_i,
+    input  logic                           start_i,
+    input  part_idx_t   [Cfg.NumCores-1:0] core_map_i,
+    input  logic        [Cfg.NumCores-1:0] member_i,
+    input  pwr_t        [Cfg.NumParts-1:0] budget_i,
+    input  pwr_t        [Cfg.NumParts-1:0] floor_i,
+    output logic                           done_o,
+    output pwr_core_t   [Cfg.NumCores-1:0] guar_o,
+    output pwr_core_t   [Cfg.NumCores-1:0] surplus_o,
+    output eng_weight_t                    mul_a_o,
+    output pwr_t                           mul_b_o,
+    input  mul_prod_t                      mul_p_i
 );
 
   localparam int unsigned NP = Cfg.NumParts;
   localparam int unsigned NC = Cfg.NumCores;
   localparam int unsigned Lanes = (NC >= 4) ? 4 : NC;
   localparam int unsigned Beats = NC / Lanes;
-  localparam int unsigned HalfLanes = (Lanes + 1) / 2;
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfLanes = (Lanes + 1) / Halves;
   localparam int unsigned BeatW = (Beats > 1) ? $clog2(Beats) : 1;
   localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
   localparam int unsigned CoreCountW = $clog2(NC + 1);
@@ -39,7 +43,7 @@ module kpc_alloc_core
   typedef logic [PartW-1:0] part_t;
   typedef logic [ItemW-1:0] item_t;
   typedef logic [SumW-1:0] acc_t;
-  typedef logic [3:0] bit_t;
+  typedef logic [$clog2(LevelBits)-1:0] bit_t;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -51,8 +55,8 @@ module kpc_alloc_core
   } state_e;
 
   // Look up floor(65536 / n), saturated to 16 bits
-  function automatic logic [15:0] recip(input count_t n);
-    logic [15:0] value;
+  function automatic eng_weight_t recip(input count_t n);
+    eng_weight_t value;
     unique case (int'(n))
       1: value = 16'd65535;
       2: value = 16'd32768;
@@ -97,10 +101,9 @@ module kpc_alloc_core
   logic issuing_q;
   beat_t beat_q;
   bit_t bit_q;
+  pwr_core_t trial_bit;
   pwr_core_t [NP-1:0] tot_level_q;
   pwr_core_t [NP-1:0] guar_level_q;
-  pwr_core_t [NP-1:0] tot_trial_q;
-  pwr_core_t [NP-1:0] guar_trial_q;
   acc_t [NP-1:0] tot_sum_q;
   acc_t [NP-1:0] guar_sum_q;
   acc_t [NP-1:0] tot_acc_q;
@@ -124,8 +127,8 @@ module kpc_alloc_core
   logic k3_valid_q;
   logic k3_first_q;
   logic k3_last_q;
-  logic [NP-1:0][1:0][PwrCoreW:0] k3_tot_q;
-  logic [NP-1:0][1:0][PwrCoreW:0] k3_guar_q;
+  logic [NP-1:0][Halves-1:0][PwrCoreW:0] k3_tot_q;
+  logic [NP-1:0][Halves-1:0][PwrCoreW:0] k3_guar_q;
 
   logic k4_valid_q;
   logic k4_first_q;
@@ -146,12 +149,12 @@ module kpc_alloc_core
   item_t ms_item_q;
   pwr_t ms_base_q;
   acc_t ms_used_q;
-  logic [15:0] ms_recip_q;
+  eng_weight_t ms_recip_q;
   logic m0_valid_q;
   logic m0_one_q;
   item_t m0_item_q;
   pwr_t m0_res_q;
-  logic [15:0] m0_recip_q;
+  eng_weight_t m0_recip_q;
   logic m1_valid_q;
   logic m1_one_q;
   item_t m1_item_q;
@@ -210,12 +213,8 @@ module kpc_alloc_core
     return value[PwrCoreW] ? '1 : value[PwrCoreW-1:0];
   endfunction
 
-  // Multiply by a 16-bit fraction and drop the fraction bits
-  function automatic pwr_t scale_share(input pwr_t residue, input logic [15:0] fraction);
-    logic [PwrW+15:0] product;
-    product = residue * fraction;
-    return pwr_t'(product >> 16);
-  endfunction
+  // The trial level of a partition is its level with the bit under test set
+  assign trial_bit = pwr_core_t'(1) << bit_q;
 
   // Read four claims and their partitions per beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,10 +251,12 @@ module kpc_alloc_core
       k2_first_q <= k1_first_q;
       k2_last_q  <= k1_last_q;
       for (int k = 0; k < Lanes; k++) begin
-        k2_tot_q[k] <= (k1_claim_q[k] < tot_trial_q[k1_part_q[k]]) ?
-            k1_claim_q[k] : tot_trial_q[k1_part_q[k]];
-        k2_guar_q[k] <= (k1_claim_q[k] < guar_trial_q[k1_part_q[k]]) ?
-            k1_claim_q[k] : guar_trial_q[k1_part_q[k]];
+        pwr_core_t tot_trial;
+        pwr_core_t guar_trial;
+        tot_trial  = tot_level_q[k1_part_q[k]] | trial_bit;
+        guar_trial = guar_level_q[k1_part_q[k]] | trial_bit;
+        k2_tot_q[k]  <= (k1_claim_q[k] < tot_trial) ? k1_claim_q[k] : tot_trial;
+        k2_guar_q[k] <= (k1_claim_q[k] < guar_trial) ? k1_claim_q[k] : guar_trial;
         for (int p = 0; p < NP; p++) begin
           k2_hit_q[k][p] <= k1_member_q[k] && (k1_part_q[k] == part_t'(p));
         end
@@ -276,7 +277,7 @@ module kpc_alloc_core
       k3_first_q <= k2_first_q;
       k3_last_q  <= k2_last_q;
       for (int p = 0; p < NP; p++) begin
-        for (int h = 0; h < 2; h++) begin
+        for (int h = 0; h < Halves; h++) begin
           logic [PwrCoreW:0] half_tot;
           logic [PwrCoreW:0] half_guar;
           half_tot  = '0;
@@ -340,8 +341,6 @@ module kpc_alloc_core
     if (!rst_ni) begin
       tot_level_q  <= '0;
       guar_level_q <= '0;
-      tot_trial_q  <= '0;
-      guar_trial_q <= '0;
       tot_sum_q    <= '0;
       guar_sum_q   <= '0;
     end else if (state_q == StWait) begin
@@ -349,29 +348,15 @@ module kpc_alloc_core
       guar_level_q <= '0;
       tot_sum_q    <= '0;
       guar_sum_q   <= '0;
-      for (int p = 0; p < NP; p++) begin
-        tot_trial_q[p]  <= pwr_core_t'(1) << (LevelBits - 1);
-        guar_trial_q[p] <= pwr_core_t'(1) << (LevelBits - 1);
-      end
     end else if ((state_q == StSearch) && acc_end_q) begin
       for (int p = 0; p < NP; p++) begin
-        pwr_core_t next_tot;
-        pwr_core_t next_guar;
-        next_tot  = tot_level_q[p];
-        next_guar = guar_level_q[p];
         if (tot_acc_q[p] <= acc_t'(budget_i[p])) begin
-          next_tot = tot_trial_q[p];
-          tot_sum_q[p] <= tot_acc_q[p];
+          tot_level_q[p] <= tot_level_q[p] | trial_bit;
+          tot_sum_q[p]   <= tot_acc_q[p];
         end
         if (guar_acc_q[p] <= acc_t'(floor_i[p])) begin
-          next_guar = guar_trial_q[p];
-          guar_sum_q[p] <= guar_acc_q[p];
-        end
-        tot_level_q[p]  <= next_tot;
-        guar_level_q[p] <= next_guar;
-        if (bit_q != '0) begin
-          tot_trial_q[p]  <= next_tot | (pwr_core_t'(1) << (bit_q - bit_t'(1)));
-          guar_trial_q[p] <= next_guar | (pwr_core_t'(1) << (bit_q - bit_t'(1)));
+          guar_level_q[p] <= guar_level_q[p] | trial_bit;
+          guar_sum_q[p]   <= guar_acc_q[p];
         end
       end
     end
@@ -434,7 +419,7 @@ module kpc_alloc_core
       m1_item_q <= m0_item_q;
       m1_one_q <= m0_one_q;
       m1_res_q <= m0_res_q;
-      m1_prod_q <= scale_share(m0_res_q, m0_recip_q);
+      m1_prod_q <= pwr_t'(mul_p_i >> EngWeightW);
 
       share_end_q <= m1_valid_q && (m1_item_q == item_t'(2 * NP - 1)) && !clear_i;
       if (m1_valid_q) begin
@@ -649,6 +634,8 @@ module kpc_alloc_core
   assign done_o    = (state_q == StDone);
   assign guar_o    = guar_q;
   assign surplus_o = surplus_q;
+  assign mul_a_o   = m0_recip_q;
+  assign mul_b_o   = m0_res_q;
 
   // Assertions
 `ifndef SYNTHESIS

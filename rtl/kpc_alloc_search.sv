@@ -5,24 +5,31 @@ module kpc_alloc_search
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          clear_i,
-    input  logic                          start_i,
-    input  pwr_t                          budget_i,
-    input  logic [             4:0]       shift_i,
-    input  pwr_t [Cfg.NumParts-1:0]       claim_i,
-    input  logic [Cfg.NumParts-1:0][15:0] weight_i,
-    output logic                          done_o,
-    output logic                          fit_o,
-    output pwr_t [Cfg.NumParts-1:0]       grant_o,
-    output pwr_t                          remain_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
+    input  logic                            start_i,
+    input  pwr_t                            budget_i,
+    input  shift_t                          shift_i,
+    input  pwr_t         [Cfg.NumParts-1:0] claim_i,
+    input  part_weight_t [Cfg.NumParts-1:0] weight_i,
+    input  logic                            floor_i,
+    input  shift_t                          claim_shift_i,
+    output logic                            done_o,
+    output logic                            fit_o,
+    output logic                            grant_valid_o,
+    output part_idx_t                       grant_idx_o,
+    output pwr_t                            grant_o,
+    output pwr_t                            remain_o,
+    output eng_weight_t                     mul_a_o,
+    output pwr_t                            mul_b_o,
+    input  mul_prod_t                       mul_p_i
 );
 
   localparam int unsigned NP = Cfg.NumParts;
   localparam int unsigned IdxW = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned LevelBits = 24;
-  localparam int unsigned ProdW = 16 + LevelBits;
+  localparam int unsigned ProdW = MulW;
   localparam int unsigned AccW = PwrW + IdxW + 1;
   localparam int unsigned BitW = $clog2(LevelBits);
 
@@ -52,7 +59,7 @@ module kpc_alloc_search
   logic s1_last_q;
   idx_t s1_idx_q;
   pwr_t s1_claim_q;
-  logic [15:0] s1_weight_q;
+  eng_weight_t s1_weight_q;
 
   // Product stage
   logic s2_valid_q;
@@ -78,7 +85,6 @@ module kpc_alloc_search
   acc_t acc_q;
   logic acc_last_q;
   pwr_t remain_q;
-  pwr_t [NP-1:0] grant_q;
   logic fit_q;
 
   logic [ProdW-1:0] prod_shifted;
@@ -93,11 +99,13 @@ module kpc_alloc_search
       s1_claim_q  <= '0;
       s1_weight_q <= '0;
     end else begin
-      s1_valid_q  <= issuing_q && !clear_i;
-      s1_last_q   <= issuing_q && (issue_idx_q == idx_t'(NP - 1));
-      s1_idx_q    <= issue_idx_q;
-      s1_claim_q  <= claim_i[issue_idx_q];
-      s1_weight_q <= weight_i[issue_idx_q];
+      s1_valid_q <= issuing_q && !clear_i;
+      s1_last_q <= issuing_q && (issue_idx_q == idx_t'(NP - 1));
+      s1_idx_q <= issue_idx_q;
+      s1_claim_q <= claim_i[issue_idx_q];
+      // Weigh the floor claims by themselves, cut to 16 significant bits
+      s1_weight_q <= floor_i ? eng_weight_t'(claim_i[issue_idx_q] >> claim_shift_i) :
+          eng_weight_t'(weight_i[issue_idx_q]);
     end
   end
 
@@ -114,7 +122,7 @@ module kpc_alloc_search
       s2_last_q  <= s1_last_q;
       s2_idx_q   <= s1_idx_q;
       s2_claim_q <= s1_claim_q;
-      s2_prod_q  <= s1_weight_q * trial_q;
+      s2_prod_q  <= mul_p_i;
     end
   end
 
@@ -164,7 +172,6 @@ module kpc_alloc_search
       acc_q      <= '0;
       acc_last_q <= 1'b0;
       remain_q   <= '0;
-      grant_q    <= '0;
     end else begin
       acc_last_q <= s4_valid_q && s4_last_q && !clear_i;
       if (start_i) begin
@@ -172,13 +179,7 @@ module kpc_alloc_search
       end
       if (s4_valid_q) begin
         if (state_q == StGrant) begin
-          if (remain_diff[PwrW]) begin
-            grant_q[s4_idx_q] <= remain_q;
-            remain_q          <= '0;
-          end else begin
-            grant_q[s4_idx_q] <= s4_value_q;
-            remain_q          <= remain_diff[PwrW-1:0];
-          end
+          remain_q <= remain_diff[PwrW] ? '0 : remain_diff[PwrW-1:0];
         end else if (s4_idx_q == '0) begin
           acc_q <= acc_t'(s4_value_q);
         end else begin
@@ -281,8 +282,12 @@ module kpc_alloc_search
 
   assign done_o   = (state_q == StDone);
   assign fit_o    = fit_q;
-  assign grant_o  = grant_q;
+  assign grant_valid_o = s4_valid_q && (state_q == StGrant);
+  assign grant_idx_o = part_idx_t'(s4_idx_q);
+  assign grant_o = remain_diff[PwrW] ? remain_q : s4_value_q;
   assign remain_o = remain_q;
+  assign mul_a_o  = s1_weight_q;
+  assign mul_b_o  = trial_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -296,7 +301,7 @@ module kpc_alloc_search
   ));
 
   a_shift_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StIdle |-> shift_i <= 5'd24);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StIdle |-> shift_i <= shift_t'(LevelBits));
 `endif
 
 endmodule

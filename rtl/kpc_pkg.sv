@@ -330,4 +330,16 @@ package kpc_pkg;
   typedef logic [NumRatios-1:0][VcodeW-1:0] vf_table_t;
   typedef logic [BaselineEntries-1:0][CountW-1:0] baseline_t;
 
+  // Allocation
+  localparam int unsigned PwrCoresW = PwrCoreW + CoreIdxW;  // sum of up to 32 core values
+
+  typedef logic [PwrCoresW-1:0] pwr_cores_t;
+
+  // Shared multiplier of the allocator, a 16-bit weight or fraction times a power value
+  localparam int unsigned EngWeightW = 16;
+  localparam int unsigned MulW = EngWeightW + PwrW;
+
+  typedef logic [EngWeightW-1:0] eng_weight_t;
+  typedef logic [MulW-1:0] mul_prod_t;
+
 endpackage

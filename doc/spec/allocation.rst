@@ -3,19 +3,22 @@ Budget allocation
 
 ``kpc_alloc`` splits the socket power limit over the partitions once per
 control period and then splits each partition's budget over its cores. It
-starts on the period strobe when capping is enabled, runs a floor phase and a
-surplus phase over the partitions, waits for the period's core averages, runs
-the core phase, and publishes every budget in one cycle with a ``done_o``
-pulse. The worst case is 1,015 cycles from the strobe to ``done_o`` at the
-full size when the averages arrive within 64 cycles of the strobe, as the
-power estimator guarantees, against the 2,000 cycles allowed by the
-specification.
+starts on the period strobe when capping is enabled, runs a floor phase over
+the partitions, waits for the period's core averages, reserves the power of
+leaking idle cores and unmapped cores, runs a surplus phase over the
+partitions and then the core phase, and publishes every budget in one cycle
+with a ``done_o`` pulse. The worst case is 1,024 cycles from the strobe to
+``done_o`` at the full size when the averages arrive within 64 cycles of the
+strobe, as the power estimator guarantees, against the 2,000 cycles allowed by
+the specification.
 
 Every phase hands out budget through a remaining-budget register that starts
-at the phase's budget and is reduced by each grant, and a grant is never larger
-than what remains. The sum of the partition budgets therefore never exceeds the
-socket limit, a partition's core budgets never exceed its budget, and a
-domain's core budgets never exceed its cap, whatever the search found.
+at the phase's budget and is reduced by each grant, and a grant is never
+larger than what remains. The sum of the partition budgets plus the power
+reserved for unmapped cores therefore never exceeds the socket limit, a
+partition's core budgets never exceed its budget, and a domain's core budgets
+never exceed the bound that its cap and sustained limit set (see Domain caps),
+whatever the search found.
 
 All power values are unsigned with 1 LSB = 2^-10 W. Partition values are 24
 bits and core values are 16 bits.
@@ -60,10 +63,19 @@ Ports
      - in
      - ``pwr_core_t``
      - Average power of core c over the last period.
+   * - ``core_leak_i[c]``
+     - in
+     - ``pwr_core_t``
+     - Latest leakage estimate of core c from the power estimator.
    * - ``dom_cap_i[d]``
      - in
      - ``pwr_t``
      - Budget cap of domain d from the current limiter.
+   * - ``dom_sust_pwr_i[d]``
+     - in
+     - ``pwr_t``
+     - Sustained current limit of domain d converted to power at its present
+       voltage, from the current limiter.
    * - ``busy_o``
      - out
      - ``logic``
@@ -87,7 +99,8 @@ Ports
    * - ``dom_oversub_o[d]``
      - out
      - ``logic``
-     - The guaranteed parts of domain d exceeded its cap. Level, reset value 0.
+     - The guaranteed parts of domain d exceeded its cap and its sustained
+       limit. Level, reset value 0.
    * - ``map_error_o``
      - out
      - ``logic``
@@ -112,25 +125,49 @@ cycle S. The allocator reads its inputs as follows.
        ``core_map_i``
      - Active copies, from cycle S+1 on. They change only at the next
        strobe.
-   * - ``dom_cap_i``
+   * - ``dom_cap_i``, ``dom_sust_pwr_i``
      - In cycle S+1, held for the whole allocation.
    * - ``core_avg_i``, ``glob_i.headroom``
-     - In the NumCores/4 cycles after the first ``avg_valid_i`` pulse seen in
-       cycle S or later.
+     - In the NumCores cycles after the first ``avg_valid_i`` pulse seen in
+       cycle S or later, core c in the (c+1)th.
+   * - ``core_leak_i[c]``
+     - In cycle S+1+c.
 
 The socket limit is L = min(``socket_limit``, ``plat_pwr_limit_i``).
 
 Partition p is in use when p < ``parts_in_use``. A core belongs to partition p
-when ``core_map_i[c]`` = p and p is in use. The effective demand of partition
-p is its DEMAND register if p is in use and at least one core belongs to it,
-and 0 otherwise. Below, d_p is the effective demand, g_p the guarantee, k_p
-the cap and w_p the 8-bit weight.
+when ``core_map_i[c]`` = p and p is in use. A build with fewer than eight
+partitions (``Cfg.NumParts`` < 8) has no partition at or above
+``Cfg.NumParts``, so a core whose map entry names one belongs to no partition,
+whatever ``parts_in_use`` holds. It is treated like a core mapped to a
+partition not in use. The effective demand of partition p is its DEMAND
+register if p is in use and at least one core belongs to it, and 0 otherwise.
+Below, d_p is the effective demand, g_p the guarantee, k_p the cap and w_p the
+8-bit weight.
 
 Partition phases
 ----------------
 
-The partition budget is P_p = F_p + U_p, the floor allocation plus the surplus
-allocation.
+The partition budget is P_p = F_p + R_p + U_p, the floor allocation, the
+leakage reservation and the surplus allocation. P_p is the budget that the PI
+loop of partition p sees and that the core phase splits.
+
+An idle partition still leaks, and a core outside every partition in use still
+draws power, yet neither takes part in the floor or surplus claims. Their power
+is therefore set aside between the floor and surplus phases, so that the
+partitions that do claim surplus cannot integrate up to a share that the idle
+cores are already burning. Let l_p be the sum of ``core_leak_i[c]`` over the
+cores that belong to partition p, and a_u the sum of ``core_avg_i[c]`` over the
+cores that belong to no partition. Starting from what the floor phase left,
+L - sum F, the reservation phase grants
+
+* the unmapped reservation R_u = min(a_u, L - sum F) first, and then
+* R_p = min(max(0, l_p - F_p), what remains), one partition per cycle in
+  ascending index.
+
+R_p counts towards the share of partition p, so its surplus claim below is
+reduced by R_p. R_u belongs to no partition and is not published. The surplus
+phase shares B = L - sum F - R_u - sum R.
 
 .. list-table::
    :header-rows: 1
@@ -148,18 +185,22 @@ allocation.
      - c_p = min(d_p, g_p, k_p)
      - the claims (common fraction)
      - L
+   * - Reservation, every policy
+     - max(0, l_p - F_p), after R_u
+     - in index order
+     - L - sum F
    * - Surplus, fair share
-     - d_p - F_p
+     - max(0, d_p - F_p - R_p)
      - w_p
-     - B = L - sum F
+     - B
    * - Surplus, hard cap
-     - min(d_p, k_p) - F_p
+     - max(0, min(d_p, k_p) - F_p - R_p)
      - w_p
-     - B = L - sum F
+     - B
    * - Surplus, strict priority
-     - d_p - F_p
+     - max(0, d_p - F_p - R_p)
      - in rank order
-     - B = L - sum F
+     - B
 
 The exact allocation that the hardware approximates is the following.
 
@@ -173,8 +214,11 @@ The exact allocation that the hardware approximates is the following.
   ascending index. Each receives U_p = min(x_p, R), where R is what the
   partitions before it left of B.
 
-A hard cap bounds a partition from above (P_p <= min(d_p, k_p)) and the
-guarantee from below (P_p = min(d_p, g_p) whenever the floor claims fit in L).
+A hard cap bounds a partition from above (P_p <= max(min(d_p, k_p), l_p), the
+leakage being power the partition draws whatever its budget) and the guarantee
+from below (P_p >= min(d_p, g_p) whenever the floor claims fit in L). A
+partition's leakage is never reserved twice, since the part below F_p is
+already covered by its floor allocation.
 
 Search engine
 ~~~~~~~~~~~~~
@@ -229,14 +273,14 @@ are bounded as follows.
    * - Case
      - Bound on abs(P_p - exact P_p), every partition
    * - Floor claims fit in L
-     - F_p is exact. The surplus error is below 8 * (w_max * 2^-sh + 1),
-       which is at most L/4096 + 8 LSB.
+     - F_p and R_p are exact. The surplus error is below
+       8 * (w_max * 2^-sh + 1), which is at most L/4096 + 8 LSB.
    * - Floor claims exceed L
      - L/2048 + 32 LSB. The 16-bit engine weights change each share by at
        most 9 * 2^-15 of L, and the floor and grant rounding by a few LSB.
 
 Both are well inside the specification's 1% of L for L above 4 W. The sum of
-the partition budgets is at most L in every case.
+the partition budgets plus R_u is at most L in every case.
 
 Strict priority
 ~~~~~~~~~~~~~~~
@@ -297,11 +341,17 @@ Domain caps
 ~~~~~~~~~~~
 
 Each domain d contains the cores d*4 to d*4+3. Let Q be the sum of their
-guaranteed parts, T the sum of their totals and C = ``dom_cap_i[d]``.
+guaranteed parts, T the sum of their totals, C = ``dom_cap_i[d]`` and
+S = ``dom_sust_pwr_i[d]``. The cap C follows the sustained-current allowance
+of the present bucket and can fall well below S after a burst. The guaranteed
+parts give way only to the larger of the two, G = max(C, S), so one tenant's
+burst never takes another tenant's guarantee while the guarantees fit the
+rail's sustained limit. The surplus parts get what C leaves after the
+guaranteed parts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 30
+   :widths: 22 48 30
 
    * - Case
      - Core budget
@@ -309,24 +359,25 @@ guaranteed parts, T the sum of their totals and C = ``dom_cap_i[d]``.
    * - T <= C
      - t_c
      - 0
-   * - Q <= C < T
+   * - T > C, Q <= G
      - q_c + min(s_c, mu), mu the integer water level of the s_c with
-       budget C - Q
+       budget max(0, C - Q)
      - 0
-   * - C < Q
-     - min(q_c, mu), mu the integer water level of the q_c with budget C
+   * - Q > G
+     - min(q_c, mu), mu the integer water level of the q_c with budget G
      - 1
 
-The integer water level of values v_i with budget R is the largest integer mu
-with sum min(v_i, mu) <= R. It is computed in closed form: with the four
-values sorted ascending and prefix sums S_k of the k smallest, mu is the
-largest of floor((R - S_k) / (4 - k)) over k = 0 to 3 with S_k <= R. The
-division by 3 is a multiply by 349526 and a shift by 20, exact for the
-clamped operand range (below 2^18). The guaranteed parts of a domain are kept
-before any surplus, so one tenant's load on a shared rail never takes another
-tenant's guarantee. Budget removed by a cap is not offered to any other core
-in that period. The final grants also pass through a remaining-budget register
-per domain that starts at C.
+The domain's core budgets therefore add up to at most C, or to Q when the
+guarantees alone exceed C but fit G, or to G when they exceed G. When C >= Q
+the first two rows are the cap rule without S. The integer water level of
+values v_i with budget R is the largest integer mu with sum min(v_i, mu) <= R.
+It is computed in closed form: with the four values sorted ascending and
+prefix sums S_k of the k smallest, mu is the largest of floor((R - S_k) /
+(4 - k)) over k = 0 to 3 with S_k <= R. The division by 3 is a multiply by
+349526 and a shift by 20, exact for the clamped operand range (below 2^18).
+Budget removed by a cap is not offered to any other core in that period. The
+final grants also pass through a remaining-budget register per domain that
+starts at the bound of its case (C, max(C, Q) or G).
 
 Status
 ------
@@ -341,12 +392,12 @@ Status
      - Sum of the floor claims > L in the last allocation. Changes with
        ``done_o``.
    * - ``dom_oversub_o[d]``
-     - Sum of the guaranteed parts of domain d > its cap in the last
+     - Sum of the guaranteed parts of domain d > max(C, S) in the last
        allocation. Changes with ``done_o``.
    * - ``map_error_o``
-     - A core is mapped to a partition >= ``parts_in_use`` in the last
-       allocation. Changes with ``done_o``. Such a core gets budget 0 and adds
-       nothing to any partition.
+     - A core is mapped to a partition >= ``parts_in_use`` or >=
+       ``Cfg.NumParts`` in the last allocation. Changes with ``done_o``. Such
+       a core gets budget 0 and adds nothing to any partition.
 
 All three hold their value until the next ``done_o``. They are 0 after reset.
 
@@ -359,7 +410,7 @@ values. When ``glob_i.cap_en`` is 0 in cycle S, nothing starts and every
 output keeps its value.
 
 The schedule below is the worst case at 8 partitions and 32 cores, with the
-averages arriving by cycle S+678.
+averages arriving by cycle S+310.
 
 .. list-table::
    :header-rows: 1
@@ -369,65 +420,68 @@ averages arriving by cycle S+678.
      - Cycles
      - Cycles after S
      - Notes
-   * - Setup (limit, demands, floor claims, weights)
-     - 4
-     - 1 to 4
+   * - Setup (limit and demands, floor claims, weights)
+     - 3
+     - 1 to 3
      -
    * - Floor phase
      - 340
-     - 5 to 344
+     - 4 to 343
      - 26 sweeps of NumParts + 5 cycles
+   * - Reservation phase
+     - 11
+     - 344 to 354
+     - one check cycle, NumParts grants and two to drain
    * - Surplus setup
      - 1
-     - 345
+     - 355
      -
    * - Surplus phase, fair share or hard cap
      - 340
-     - 346 to 685
+     - 356 to 695
      - as the floor phase
-   * - Budget sums
-     - 1
-     - 686
-     -
    * - Core phase start
      - 2
-     - 687 to 688
+     - 696 to 697
      -
    * - Core levels
      - 208
-     - 689 to 896
+     - 698 to 905
      - 16 sweeps of NumCores/4 + 5 cycles
    * - Residue shares
      - 20
-     - 897 to 916
+     - 906 to 925
      - 16 products, one per cycle
    * - Core grants
      - 40
-     - 917 to 956
+     - 926 to 965
      - one core per cycle
    * - Domain levels
      - 21
-     - 957 to 977
+     - 966 to 986
      - one domain per cycle, 12-stage pipeline
    * - Domain grants
      - 37
-     - 978 to 1014
+     - 987 to 1023
      - one core per cycle
    * - ``done_o``
      -
-     - 1015
+     - 1024
      -
 
-``done_o`` therefore comes at most 1,015 cycles after the strobe. The
-schedule shortens in two cases. A search whose claims all fit ends after its
-claim check and grant pass (28 cycles instead of 340). The strict-priority
-surplus phase takes 10 cycles (cycles 346 to 355), so ``done_o`` comes in
-cycle S+685 when the floor search runs.
+``done_o`` therefore comes at most 1,024 cycles after the strobe. In general
+the check cycle of the reservation phase waits until three things are done:
+the floor phase, the leakage sums l_p (complete in cycle S+NumCores+1) and the
+claims of the cores with the sum a_u (complete NumCores+2 cycles after the
+``avg_valid_i`` pulse). If W is the last check cycle, ``done_o`` comes in
+cycle W + Ls + 340 at the full size, where Ls is the length of the surplus
+phase. A search takes 340 cycles, a search whose claims all fit only its claim
+check and grant pass (28 cycles), and the strict-priority phase 10 cycles. A
+floor phase whose claims fit likewise ends after 28 cycles.
 
-The claims of the cores are computed in the 10 cycles after the
-``avg_valid_i`` pulse, in parallel with the partition phases. If the pulse
-comes in cycle A later than S+678, the core levels start in cycle A+11 and
-``done_o`` comes in cycle A+337.
+With the averages in cycle A, the claims are complete in cycle A+34, so a
+pulse later than S+310 delays the reservation phase and ``done_o`` comes in
+cycle A+714, within the specification's 2,000 cycles for any A up to S+1,286.
 
 Collisions and special cases
 ----------------------------
@@ -443,11 +497,12 @@ Collisions and special cases
        copies loaded at its strobe.
    * - ``avg_valid_i`` in cycle S
      - Used by this allocation.
-   * - ``avg_valid_i`` after cycle S, before the partition phases end
-     - The claims are computed at once, and the core phase starts when the
-       partition phases end.
-   * - ``avg_valid_i`` after the partition phases end
-     - The allocator waits for it, with ``busy_o`` high.
+   * - ``avg_valid_i`` after cycle S, before the floor phase ends
+     - The claims are computed at once, and the reservation phase starts when
+       the floor phase ends.
+   * - ``avg_valid_i`` after the floor phase ends
+     - The allocator waits for it before the reservation phase, with
+       ``busy_o`` high.
    * - A second ``avg_valid_i`` pulse during one allocation
      - Ignored. The first pulse in or after cycle S is used.
    * - ``avg_valid_i`` while idle
@@ -459,10 +514,15 @@ Collisions and special cases
    * - Period strobe while busy (the timebase minimum prevents it)
      - The running allocation is abandoned without ``done_o`` and a new one
        starts. An assertion flags it.
-   * - ``plat_pwr_limit_i`` or ``dom_cap_i`` change during an allocation
+   * - ``plat_pwr_limit_i``, ``dom_cap_i`` or ``dom_sust_pwr_i`` change
+       during an allocation
      - No effect until the next allocation.
    * - Partition not in use, or with no core
-     - Budget 0, and every core mapped to it gets budget 0.
+     - Budget 0, and every core mapped to it gets budget 0. The average
+       power of such a core is reserved in R_u.
+   * - Idle partition (demand 0) in use with leaking cores
+     - Budget R_p = its leakage, so that its PI loop sees no error and the
+       other partitions share only what the leakage leaves.
    * - Weight 0
      - No surplus in fair-share and hard-cap modes.
    * - POLICY value 3

@@ -3,17 +3,39 @@
 package alloc_tb_pkg;
   import kpc_pkg::*;
 
-  localparam int NP = 8;
-  localparam int NC = 32;
-  localparam int ND = 8;
-  localparam int CPD = 4;
+  // Full size, or the reduced size of the proofs and the layout with ALLOC_REDUCED
+`ifdef ALLOC_REDUCED
+  localparam kpc_cfg_t TbCfg = '{
+      NumCores: 8,
+      NumDomains: 2,
+      CoresPerDomain: 4,
+      NumParts: 2,
+      NumEvents: 16,
+      NumTaps: 63,
+      NumSensors: 8,
+      BootRatio: 20,
+      WindowCycles: 400,
+      PeriodWindows: 100,
+      BucketWindows: 1000,
+      DispatchReset: 15,
+      RingDepth: 64
+  };
+`else
+  localparam kpc_cfg_t TbCfg = KpcDefaultCfg;
+`endif
+
+  localparam int NP = TbCfg.NumParts;
+  localparam int NC = TbCfg.NumCores;
+  localparam int ND = TbCfg.NumDomains;
+  localparam int CPD = TbCfg.CoresPerDomain;
+  localparam bit FullSize = (NP == MaxParts) && (NC == MaxCores);
   localparam int CoreMax = 65535;
   localparam int PwrMax = 24'hFFFFFF;
   localparam int BoundCycles = 2000;
   // Worst case from the strobe to done_o when the averages arrive early, and the cycles
   // from a late avg_valid_i pulse to done_o, both from the allocation specification
-  localparam int WorstCycles = 1015;
-  localparam int LateAvgCycles = 337;
+  localparam int WorstCycles = 1024;
+  localparam int LateAvgCycles = 714;
 
   // One allocation: the active registers and the unit inputs around its strobe
   class alloc_case;
@@ -29,8 +51,10 @@ package alloc_tb_pkg;
     int rank[NP];
     int core_map[NC];
     int core_avg[NC];
+    int core_leak[NC];
     int headroom;
     int dom_cap[ND];
+    int dom_sust[ND];
     int avg_delay;
     bit stale_avg;
     bit drop_cap_en;
@@ -59,10 +83,14 @@ package alloc_tb_pkg;
         rank[p] = p;
       end
       foreach (core_map[c]) begin
-        core_map[c] = c % NP;
-        core_avg[c] = 0;
+        core_map[c]  = c % NP;
+        core_avg[c]  = 0;
+        core_leak[c] = 0;
       end
-      foreach (dom_cap[d]) dom_cap[d] = PwrMax;
+      foreach (dom_cap[d]) begin
+        dom_cap[d]  = PwrMax;
+        dom_sust[d] = PwrMax;
+      end
     endfunction
 
     // Print the case so that a failure can be reproduced by hand
@@ -77,9 +105,12 @@ package alloc_tb_pkg;
                  demand[p], weight[p], guarantee[p], cap[p], rank[p]);
       end
       for (int c = 0; c < NC; c++) begin
-        $display("  core %0d: partition %0d average %0d", c, core_map[c], core_avg[c]);
+        $display("  core %0d: partition %0d average %0d leakage %0d", c, core_map[c], core_avg[c],
+                 core_leak[c]);
       end
-      for (int d = 0; d < ND; d++) $display("  domain %0d: cap %0d", d, dom_cap[d]);
+      for (int d = 0; d < ND; d++) begin
+        $display("  domain %0d: cap %0d sustained %0d", d, dom_cap[d], dom_sust[d]);
+      end
     endfunction
 
     // Draw a value in [lo, hi]
@@ -93,6 +124,8 @@ package alloc_tb_pkg;
       int g_style;
       int cap_style;
       parts_in_use = range(1, NP);
+      // Let a reduced build see a register value beyond its partitions now and then
+      if (!FullSize && range(0, 7) == 0) parts_in_use = range(NP + 1, MaxParts);
       policy = range(0, 2);
       limit_w = range(20, 500);
       socket_limit = limit_w * 1024 + range(0, 1023);
@@ -144,7 +177,7 @@ package alloc_tb_pkg;
         case (range(
             0, 15
         ))
-          0: core_map[c] = range(0, NP - 1);
+          0: core_map[c] = range(0, MaxParts - 1);
           default: core_map[c] = range(0, parts_in_use - 1);
         endcase
         case (range(
@@ -153,6 +186,13 @@ package alloc_tb_pkg;
           0: core_avg[c] = 0;
           1: core_avg[c] = range(60000, CoreMax);
           default: core_avg[c] = range(0, 20 * 1024);
+        endcase
+        case (range(
+            0, 3
+        ))
+          0: core_leak[c] = 0;
+          1: core_leak[c] = range(0, 20 * 1024);
+          default: core_leak[c] = range(0, 2 * 1024);
         endcase
       end
       headroom = (range(0, 3) == 0) ? 0 : range(0, 255);
@@ -166,6 +206,15 @@ package alloc_tb_pkg;
           2: dom_cap[d] = range(0, 40 * 1024);
           default: dom_cap[d] = range(20 * 1024, 120 * 1024);
         endcase
+        case (range(
+            0, 4
+        ))
+          0: dom_sust[d] = PwrMax;
+          1: dom_sust[d] = dom_cap[d];
+          2: dom_sust[d] = range(0, 40 * 1024);
+          default: dom_sust[d] = dom_cap[d] + range(0, 40 * 1024);
+        endcase
+        if (dom_sust[d] > PwrMax) dom_sust[d] = PwrMax;
       end
 
       case (range(
@@ -189,6 +238,8 @@ package alloc_tb_pkg;
     int eff_demand[NP];
     int floor_claim[NP];
     real floor_exact[NP];
+    real reserve_exact[NP];
+    real unmapped_exact;
     real budget_exact[NP];
     bit socket_oversub;
     bit map_error;
@@ -274,6 +325,7 @@ package alloc_tb_pkg;
       real xr[];
       real wr[];
       real budget;
+      real unmapped;
       real t;
       e = new();
       e.limit = (cs.socket_limit < cs.plat_limit) ? cs.socket_limit : cs.plat_limit;
@@ -282,8 +334,9 @@ package alloc_tb_pkg;
         has_core[p] = 0;
         e.count[p]  = 0;
       end
+      // A core belongs to an existing partition in use, whatever the register says beyond NP
       for (int c = 0; c < NC; c++) begin
-        e.member[c] = (cs.core_map[c] < cs.parts_in_use);
+        e.member[c] = (cs.core_map[c] < cs.parts_in_use) && (cs.core_map[c] < NP);
         if (!e.member[c]) e.map_error = 1;
         else begin
           has_core[cs.core_map[c]] = 1;
@@ -312,13 +365,31 @@ package alloc_tb_pkg;
       budget = real'(e.limit);
       for (int p = 0; p < NP; p++) budget -= e.floor_exact[p];
       if (budget < 0.0) budget = 0.0;
+
+      // Reserve the power of unmapped cores, then each partition's leakage above its floor
+      unmapped = 0.0;
+      for (int c = 0; c < NC; c++) if (!e.member[c]) unmapped += real'(cs.core_avg[c]);
+      e.unmapped_exact = (unmapped < budget) ? unmapped : budget;
+      budget -= e.unmapped_exact;
+      for (int p = 0; p < NP; p++) begin
+        real leak;
+        leak = 0.0;
+        for (int c = 0; c < NC; c++) begin
+          if (e.member[c] && cs.core_map[c] == p) leak += real'(cs.core_leak[c]);
+        end
+        leak -= e.floor_exact[p];
+        if (leak < 0.0) leak = 0.0;
+        e.reserve_exact[p] = (leak < budget) ? leak : budget;
+        budget -= e.reserve_exact[p];
+      end
+
       xr = new[NP];
       wr = new[NP];
       for (int p = 0; p < NP; p++) begin
         real top;
         top = real'(e.eff_demand[p]);
         if (cs.policy == 2 && real'(cs.cap[p]) < top) top = real'(cs.cap[p]);
-        xr[p] = top - e.floor_exact[p];
+        xr[p] = top - e.floor_exact[p] - e.reserve_exact[p];
         if (xr[p] < 0.0) xr[p] = 0.0;
         wr[p] = real'(cs.weight[p]);
       end
@@ -326,12 +397,13 @@ package alloc_tb_pkg;
       if (cs.policy == 1) begin
         real rest;
         rest = budget;
-        for (int r = 0; r < NP; r++) begin
+        // Ranks run to 7 whatever the number of partitions
+        for (int r = 0; r < MaxParts; r++) begin
           for (int p = 0; p < NP; p++) begin
             if (cs.rank[p] == r) begin
               real u;
               u = (xr[p] < rest) ? xr[p] : rest;
-              e.budget_exact[p] = e.floor_exact[p] + u;
+              e.budget_exact[p] = e.floor_exact[p] + e.reserve_exact[p] + u;
               rest -= u;
             end
           end
@@ -343,7 +415,7 @@ package alloc_tb_pkg;
           if (wr[p] <= 0.0) u = 0.0;
           else if (t < 0.0 || xr[p] <= wr[p] * t) u = xr[p];
           else u = wr[p] * t;
-          e.budget_exact[p] = e.floor_exact[p] + u;
+          e.budget_exact[p] = e.floor_exact[p] + e.reserve_exact[p] + u;
         end
       end
       return e;
@@ -408,9 +480,13 @@ package alloc_tb_pkg;
         end
       end
 
+      // Guaranteed parts yield only beyond the larger of cap and sustained limit, surplus parts
+      // get what the cap leaves
       for (int d = 0; d < ND; d++) begin
         longint q_sum;
         longint t_sum;
+        longint guar_limit;
+        longint room;
         int vals[$];
         int mu;
         q_sum = 0;
@@ -419,21 +495,23 @@ package alloc_tb_pkg;
           q_sum += guar[d*CPD+k];
           t_sum += tot[d*CPD+k];
         end
-        e.dom_oversub[d] = (q_sum > cs.dom_cap[d]);
+        guar_limit = (cs.dom_cap[d] > cs.dom_sust[d]) ? cs.dom_cap[d] : cs.dom_sust[d];
+        room = (cs.dom_cap[d] > q_sum) ? cs.dom_cap[d] - q_sum : 0;
+        e.dom_oversub[d] = (q_sum > guar_limit);
         for (int k = 0; k < CPD; k++) begin
           int c;
           c = d * CPD + k;
           if (t_sum <= cs.dom_cap[d]) begin
             e.core_budget[c] = tot[c];
-          end else if (q_sum <= cs.dom_cap[d]) begin
+          end else if (!e.dom_oversub[d]) begin
             vals = {};
             for (int j = 0; j < CPD; j++) vals.push_back(sur[d*CPD+j]);
-            mu = int_level(vals, cs.dom_cap[d] - q_sum);
+            mu = int_level(vals, room);
             e.core_budget[c] = guar[c] + ((sur[c] < mu) ? sur[c] : mu);
           end else begin
             vals = {};
             for (int j = 0; j < CPD; j++) vals.push_back(guar[d*CPD+j]);
-            mu = int_level(vals, cs.dom_cap[d]);
+            mu = int_level(vals, guar_limit);
             e.core_budget[c] = (guar[c] < mu) ? guar[c] : mu;
           end
         end
@@ -463,10 +541,12 @@ package alloc_tb_pkg;
     int seen_socket_oversub;
     int seen_dom_oversub;
     int seen_surplus_clip;
+    int seen_guar_over_cap;
     int seen_map_error;
     int seen_late_avg;
     int seen_weight_zero;
     int seen_saturated;
+    int seen_leak_reserve;
 
     function new();
       checks = 0;
@@ -479,10 +559,12 @@ package alloc_tb_pkg;
       seen_socket_oversub = 0;
       seen_dom_oversub = 0;
       seen_surplus_clip = 0;
+      seen_guar_over_cap = 0;
       seen_map_error = 0;
       seen_late_avg = 0;
       seen_weight_zero = 0;
       seen_saturated = 0;
+      seen_leak_reserve = 0;
     endfunction
 
     // Fail the run when a case class that the checks rely on never occurred
@@ -491,16 +573,22 @@ package alloc_tb_pkg;
       check(seen_socket_oversub > 0, "no case with the floor claims above L");
       check(seen_dom_oversub > 0, "no case with guarantees above a domain cap");
       check(seen_surplus_clip > 0, "no case with a domain cap clipping surplus only");
+      check(seen_guar_over_cap > 0,
+            "no case with guarantees above a domain cap but within its sustained limit");
       check(seen_map_error > 0, "no case with a core mapped outside the partitions in use");
       check(seen_late_avg > 0, "no case with the averages after the partition phases");
       check(seen_weight_zero > 0, "no case with a demanding partition of weight 0");
       check(seen_saturated > 0, "no case with a saturated core budget");
+      check(seen_leak_reserve > 0, "no case with leakage reserved above a floor allocation");
       $display(
           "alloc: coverage policies %0d/%0d/%0d, socket oversub %0d, domain oversub %0d, surplus clip %0d",
           seen_policy[0], seen_policy[1], seen_policy[2], seen_socket_oversub, seen_dom_oversub,
           seen_surplus_clip);
       $display("alloc: coverage map error %0d, late averages %0d, weight 0 %0d, saturated core %0d",
                seen_map_error, seen_late_avg, seen_weight_zero, seen_saturated);
+      $display("alloc: coverage guarantees above the cap within the sustained limit %0d",
+               seen_guar_over_cap);
+      $display("alloc: coverage leakage reservations %0d", seen_leak_reserve);
     endfunction
 
     function void check(bit ok, string what);
@@ -560,8 +648,13 @@ package alloc_tb_pkg;
                 ));
         end
       end
-      check(part_sum <= e.limit, $sformatf(
-            "%s: partition budgets sum to %0d above L=%0d", cs.name, part_sum, e.limit));
+      check(part_sum + longint'($floor(e.unmapped_exact)) <= e.limit, $sformatf(
+            "%s: partition budgets sum to %0d, with %0.1f reserved for unmapped cores above L=%0d",
+            cs.name,
+            part_sum,
+            e.unmapped_exact,
+            e.limit
+            ));
       check(r.socket_oversub == e.socket_oversub, $sformatf(
             "%s: socket_oversub %0b, expected %0b", cs.name, r.socket_oversub, e.socket_oversub));
       check(r.map_error == e.map_error, $sformatf(
@@ -601,10 +694,17 @@ package alloc_tb_pkg;
       end
       for (int d = 0; d < ND; d++) begin
         longint s;
+        longint bound_dom;
         s = 0;
         for (int k = 0; k < CPD; k++) s += r.core_budget[d*CPD+k];
-        check(s <= cs.dom_cap[d], $sformatf(
-              "%s: cores of domain %0d sum to %0d above its cap %0d", cs.name, d, s, cs.dom_cap[d]
+        bound_dom = (cs.dom_cap[d] > cs.dom_sust[d]) ? cs.dom_cap[d] : cs.dom_sust[d];
+        check(s <= bound_dom, $sformatf(
+              "%s: cores of domain %0d sum to %0d above its cap %0d and sustained limit %0d",
+              cs.name,
+              d,
+              s,
+              cs.dom_cap[d],
+              cs.dom_sust[d]
               ));
       end
       for (int c = 0; c < NC; c++) begin
@@ -662,11 +762,13 @@ package alloc_tb_pkg;
           seen_weight_zero++;
       end
       for (int c = 0; c < NC; c++) if (r.core_budget[c] == CoreMax) seen_saturated++;
+      for (int p = 0; p < NP; p++) if (e.reserve_exact[p] > 0.0) seen_leak_reserve++;
       for (int d = 0; d < ND; d++) begin
         longint t_sum;
         t_sum = 0;
         for (int k = 0; k < CPD; k++) t_sum += e.core_budget[d*CPD+k];
         if (!e.dom_oversub[d] && t_sum == cs.dom_cap[d]) seen_surplus_clip++;
+        if (!e.dom_oversub[d] && t_sum > cs.dom_cap[d]) seen_guar_over_cap++;
       end
 
       if (errors != errors_before && errors_before < max_errors) begin

@@ -19,6 +19,8 @@ module tb_alloc;
   logic                avg_valid;
   pwr_core_t  [NC-1:0] core_avg;
   pwr_t       [ND-1:0] dom_cap;
+  pwr_t       [ND-1:0] dom_sust;
+  pwr_core_t  [NC-1:0] core_leak;
   logic                busy;
   logic                done;
   pwr_t       [NP-1:0] part_budget;
@@ -28,7 +30,7 @@ module tb_alloc;
   logic                map_error;
 
   kpc_alloc #(
-      .Cfg(KpcDefaultCfg)
+      .Cfg(TbCfg)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_ni),
@@ -40,6 +42,8 @@ module tb_alloc;
       .avg_valid_i     (avg_valid),
       .core_avg_i      (core_avg),
       .dom_cap_i       (dom_cap),
+      .dom_sust_pwr_i  (dom_sust),
+      .core_leak_i     (core_leak),
       .busy_o          (busy),
       .done_o          (done),
       .part_budget_o   (part_budget),
@@ -69,8 +73,14 @@ module tb_alloc;
       part[p].cap       = pwr_t'(cs.cap[p]);
       part[p].rank      = part_idx_t'(cs.rank[p]);
     end
-    for (int c = 0; c < NC; c++) core_map[c] = part_idx_t'(cs.core_map[c]);
-    for (int d = 0; d < ND; d++) dom_cap[d] = pwr_t'(cs.dom_cap[d]);
+    for (int c = 0; c < NC; c++) begin
+      core_map[c]  = part_idx_t'(cs.core_map[c]);
+      core_leak[c] = pwr_core_t'(cs.core_leak[c]);
+    end
+    for (int d = 0; d < ND; d++) begin
+      dom_cap[d]  = pwr_t'(cs.dom_cap[d]);
+      dom_sust[d] = pwr_t'(cs.dom_sust[d]);
+    end
     plat_limit = pwr_t'(cs.plat_limit);
   endfunction
 
@@ -128,10 +138,17 @@ module tb_alloc;
       end else begin
         avg_valid = 1'b0;
       end
+      // Core c's leakage is read in cycle S+1+c only
+      if (cycle == NC + 1) begin
+        for (int c = 0; c < NC; c++) core_leak[c] = pwr_core_t'($urandom);
+      end
       if (cs.drop_cap_en && cycle == cs.drop_cycle) glob.cap_en = 1'b0;
       if (cs.disturb && cycle == cs.disturb_cycle) begin
         plat_limit = pwr_t'($urandom_range(0, 1000));
-        for (int d = 0; d < ND; d++) dom_cap[d] = pwr_t'($urandom_range(0, 100));
+        for (int d = 0; d < ND; d++) begin
+          dom_cap[d]  = pwr_t'($urandom_range(0, 100));
+          dom_sust[d] = pwr_t'($urandom_range(0, 100));
+        end
       end
       // Sample after the edge of this cycle
       if (done) begin
@@ -260,6 +277,53 @@ module tb_alloc;
     sb.check(dom_oversub == '0, "domain_guarantee: dom_oversub set");
   endtask
 
+  // Two tenants of one domain after the sustained allowance has fallen below their guarantees
+  task automatic test_domain_sustained();
+    for (int n = 0; n < 2; n++) begin
+      alloc_case cs;
+      int guar_part;
+      int tenant_a;
+      int tenant_b;
+      cs = new($sformatf("domain_sustained_%0d", n));
+      cs.policy = 0;
+      cs.parts_in_use = 3;
+      cs.socket_limit = 300 * 1024;
+      for (int c = 0; c < NC; c++) begin
+        cs.core_map[c] = 2;
+        cs.core_avg[c] = 2 * 1024;
+      end
+      cs.core_map[0] = 0;
+      cs.core_map[1] = 0;
+      cs.core_map[2] = 1;
+      cs.core_map[3] = 1;
+      cs.core_avg[0] = 20 * 1024;
+      cs.core_avg[1] = 20 * 1024;
+      cs.core_avg[2] = 512;
+      cs.core_avg[3] = 512;
+      cs.guarantee[0] = 8 * 1024;
+      cs.guarantee[1] = 8 * 1024;
+      cs.demand[0] = 40 * 1024;
+      cs.demand[1] = 8 * 1024;
+      cs.demand[2] = 40 * 1024;
+      cs.dom_cap[0] = 5 * 1024;
+      cs.dom_sust[0] = (n == 0) ? 20 * 1024 : 12 * 1024;
+      run_and_compare(cs);
+      // Guaranteed parts are 4 W a core, kept whole within 20 W and cut to 3 W a core at 12 W
+      guar_part = (n == 0) ? 4 * 1024 : 3 * 1024;
+      tenant_a  = int'(core_budget[0]) + int'(core_budget[1]);
+      tenant_b  = int'(core_budget[2]) + int'(core_budget[3]);
+      sb.check(tenant_a == 2 * guar_part && tenant_b == 2 * guar_part, $sformatf(
+               "%s: tenants get %0d and %0d, expected %0d each",
+               cs.name,
+               tenant_a,
+               tenant_b,
+               2 * guar_part
+               ));
+      sb.check(dom_oversub[0] == (n == 1), $sformatf(
+               "%s: dom_oversub[0] %0b", cs.name, dom_oversub[0]));
+    end
+  endtask
+
   // Guarantees alone above a domain cap
   task automatic test_domain_oversub();
     alloc_case cs;
@@ -275,6 +339,7 @@ module tb_alloc;
     cs.demand[0] = 100 * 1024;
     cs.demand[1] = 100 * 1024;
     cs.dom_cap[3] = 10 * 1024;
+    cs.dom_sust[3] = 10 * 1024;
     run_and_compare(cs);
     sb.check(dom_oversub == 8'b0000_1000, $sformatf("domain_oversub: dom_oversub %b", dom_oversub));
   endtask
@@ -302,11 +367,91 @@ module tb_alloc;
     end
   endtask
 
+  // Idle partitions whose cores leak, and cores outside the partitions in use
+  task automatic test_idle_leakage();
+    for (int n = 0; n < 2; n++) begin
+      alloc_case cs;
+      int limit;
+      int unmapped;
+      int total;
+      cs = new($sformatf("idle_leakage_%0d", n));
+      cs.parts_in_use = (n == 0) ? NP : 4;
+      cs.socket_limit = 200 * 1024;
+      limit = cs.socket_limit;
+      unmapped = 0;
+      for (int c = 0; c < NC; c++) begin
+        if (c < 8) begin
+          cs.core_map[c]  = 0;
+          cs.core_avg[c]  = 1024;
+          cs.core_leak[c] = 1024;
+        end else if (n == 1 && c >= 24) begin
+          cs.core_map[c]  = 6;
+          cs.core_avg[c]  = 2 * 1024;
+          cs.core_leak[c] = 1024;
+          unmapped += cs.core_avg[c];
+        end else begin
+          cs.core_map[c]  = 1 + c % (cs.parts_in_use - 1);
+          cs.core_avg[c]  = 10 * 1024;
+          cs.core_leak[c] = 512;
+        end
+      end
+      for (int p = 1; p < NP; p++) cs.demand[p] = 300 * 1024;
+      run_and_compare(cs);
+      // The idle partition keeps its 8 W of leakage and the rest goes to the others
+      total = 0;
+      for (int p = 0; p < NP; p++) total += int'(part_budget[p]);
+      sb.check(int'(part_budget[0]) == 8 * 1024, $sformatf(
+               "%s: idle partition budget %0d, expected its leakage %0d",
+               cs.name,
+               part_budget[0],
+               8 * 1024
+               ));
+      sb.check(total <= limit - unmapped && total >= limit - unmapped - limit / 4096 - 8, $sformatf(
+               "%s: partition budgets sum to %0d, expected L less unmapped power, %0d",
+               cs.name,
+               total,
+               limit - unmapped
+               ));
+    end
+  endtask
+
+  // Map entries naming partitions that a reduced build does not have
+  task automatic test_missing_partition();
+    for (int n = 0; n < 2; n++) begin
+      alloc_case cs;
+      cs = new($sformatf("missing_partition_%0d", n));
+      cs.parts_in_use = (n == 0) ? NP : MaxParts;
+      cs.socket_limit = 100 * 1024;
+      for (int p = 0; p < NP; p++) begin
+        cs.demand[p] = 20 * 1024;
+        cs.guarantee[p] = 5 * 1024;
+      end
+      for (int c = 0; c < NC; c++) begin
+        cs.core_map[c] = (c < NC / 2) ? c % NP : NP + c % (MaxParts - NP);
+        cs.core_avg[c] = 4 * 1024;
+      end
+      run_and_compare(cs);
+      sb.check(map_error == 1'b1, $sformatf("%s: map_error_o clear", cs.name));
+      for (int c = NC / 2; c < NC; c++) begin
+        sb.check(core_budget[c] == '0, $sformatf(
+                 "%s: core %0d mapped to missing partition %0d has budget %0d",
+                 cs.name,
+                 c,
+                 cs.core_map[c],
+                 core_budget[c]
+                 ));
+      end
+    end
+  endtask
+
   // Cycle counts of the stated schedule
   task automatic test_schedule();
     int expected[4];
     string names[4];
-    expected = '{WorstCycles, 685, 800 + LateAvgCycles, WorstCycles - 2 * 312};
+    // Strict priority replaces the 340-cycle surplus search by 10 cycles of serial grants.
+    // Claims that fit end the floor phase before the averages at cycle 10 are in, and the
+    // surplus claims then fit too.
+    expected = '{WorstCycles, WorstCycles - 330, 800 + LateAvgCycles, 10 + LateAvgCycles - 312};
     names = '{"schedule_search", "schedule_strict", "schedule_late_avg", "schedule_fit"};
     for (int n = 0; n < 4; n++) begin
       alloc_case   cs;
@@ -396,16 +541,24 @@ module tb_alloc;
     avg_valid = 1'b0;
     core_avg = '0;
     dom_cap = '0;
+    dom_sust = '0;
+    core_leak = '0;
     repeat (5) @(negedge clk);
     rst_ni = 1'b1;
     repeat (2) @(negedge clk);
 
-    $display("alloc: directed cases");
+    $display("alloc: directed cases, %0d partitions, %0d cores", NP, NC);
     test_exact_guarantees();
+`ifndef ALLOC_REDUCED
     test_hard_cap_floor();
     test_domain_guarantee();
     test_domain_oversub();
+    test_domain_sustained();
+    test_idle_leakage();
     test_schedule();
+`else
+    test_missing_partition();
+`endif
     test_floor_extremes();
     test_cap_disabled();
     for (int n = 0; n < 4; n++) test_reset_mid_run(n);
