@@ -162,8 +162,11 @@ module kpc_pi
   // Integrate and check windup
   assign integ_sum = loop_t'(integ_q[part_q]) + step_i_q;
   assign wind_sum = prop_q + loop_t'(integ_cand_q);
-  assign wound = ((wind_sum > loop_t'(OutOne)) && (err_q > 0)) || ((wind_sum < 0) && (err_q < 0));
-  assign hold = part_hold_q[part_q] || wound;
+  assign wound = (wind_sum > loop_t'(OutOne)) && (err_q > 0);
+
+  // Hold only upward steps. A throttled partition that is over budget must
+  // still wind its integrator down, or its ratio never falls.
+  assign hold = (part_hold_q[part_q] || wound) && (err_q > 0);
   assign integ_new = !part_in_use ? '0 : hold ? integ_q[part_q] : integ_cand_q;
 
   // Map the output to a ratio

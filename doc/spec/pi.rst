@@ -136,11 +136,10 @@ limits ``x`` to 0 to 65536.
    * - 3
      - ``Ic = clamp(I[p] + D)``
    * - 4
-     - ``v = P + Ic``. The loop is wound up if ``v > 65536`` and ``e > 0``, or
-       if ``v < 0`` and ``e < 0``.
+     - ``v = P + Ic``. The loop is wound up if ``v > 65536`` and ``e > 0``.
    * - 5
-     - ``hold = H[p]`` or wound up. ``I[p]`` becomes ``I[p]`` if ``hold``,
-       else ``Ic``.
+     - ``hold = (H[p]`` or wound up``) and e > 0``. ``I[p]`` becomes ``I[p]``
+       if ``hold``, else ``Ic``.
    * - 6
      - ``u[p] = clamp(P + I[p])`` with the value of ``I[p]`` from step 5.
    * - 7
@@ -159,7 +158,10 @@ Hold flags
 
 The integrator of a partition must not integrate power that a throttle holds
 down, because that power is not spare budget. The unit therefore keeps three
-sets of sticky flags over each control period.
+sets of sticky flags over each control period. A hold stops only upward
+steps. With a negative error the integrator always steps down, to 0 at the
+lowest, so a partition whose cores are throttled and still over budget keeps
+lowering its ratio until it runs within budget.
 
 .. list-table::
    :header-rows: 1

@@ -80,8 +80,9 @@ class kpc_ref_pi;
       dt = shr_floor(ki * e, gain_shift);
       ic = clamp(integ[p] + dt);
       v = pt + ic;
-      wound[p] = (v > 65536 && e > 0) || (v < 0 && e < 0);
-      if (!(hold[p] || wound[p])) integ[p] = ic;
+      wound[p] = v > 65536 && e > 0;
+      // Holds and windup stop only upward steps
+      if (!((hold[p] || wound[p]) && e > 0)) integ[p] = ic;
       out[p] = clamp(pt + integ[p]);
       part_ratio[p] = map_ratio(out[p], floor_ratio, ceil_ratio);
     end

@@ -154,7 +154,10 @@ module kpc_ref_selftest;
       expect_near(real'(pi.integ[0]), 4096.0 - 512.0, "pi negative integral");
       hold[0] = 1'b1;
       pi.update(cb, pa, map, hold, 1, 1, 1, 0, 8, 40);
-      expect_near(real'(pi.integ[0]), 4096.0 - 512.0, "pi hold");
+      expect_near(real'(pi.integ[0]), 4096.0 - 1024.0, "pi hold passes a downward step");
+      pa[0] = 768;
+      pi.update(cb, pa, map, hold, 1, 1, 1, 0, 8, 40);
+      expect_near(real'(pi.integ[0]), 4096.0 - 1024.0, "pi hold stops an upward step");
     end
 
     $display("selftest: %0d checks, %0d errors", checks, errors);

@@ -61,8 +61,9 @@ class PiLoop:
             dt = (self.ki * e) >> self.shift
             ic = clamp(self.integ[p] + dt)
             v = pt + ic
-            wound = (v > 65536 and e > 0) or (v < 0 and e < 0)
-            if not (hold[p] or wound):
+            wound = v > 65536 and e > 0
+            # Holds and windup stop only upward steps
+            if not ((hold[p] or wound) and e > 0):
                 self.integ[p] = ic
             u = clamp(pt + self.integ[p])
             ratios.append(self.floor + ((u * span + 32768) >> 16))

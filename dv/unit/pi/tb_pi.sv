@@ -60,6 +60,7 @@ module tb_pi;
     int ratio[NP];
     int dom[ND];
     int windups;
+    int held_down;
     int active_updates;
 
     function new();
@@ -95,11 +96,13 @@ module tb_pi;
           longint dt = (longint'(g.ki) * e) >>> g.gain_shift;
           longint ic = clamp(integ[p] + dt);
           longint v = pt + ic;
-          bit wound = (v > OutOne && e > 0) || (v < 0 && e < 0);
+          bit wound = v > OutOne && e > 0;
           longint u;
           if (wound && !hold[p] && ic != integ[p]) windups++;
+          if (hold[p] && e < 0 && ic != integ[p]) held_down++;
           active_updates++;
-          if (!(hold[p] || wound)) integ[p] = ic;
+          // Holds and windup stop only upward steps
+          if (!((hold[p] || wound) && e > 0)) integ[p] = ic;
           u = clamp(pt + integ[p]);
           ratio[p] = g.floor_ratio + int'((u * span + 32768) >> 16);
         end
@@ -173,6 +176,84 @@ module tb_pi;
       if (avg < 0 || $urandom_range(9, 0) == 0) avg = $urandom_range(80000, 0);
       part_avg[p] = pwr_t'(avg);
     end
+  endtask
+
+
+  // Budget drop under the guard: one partition of four cores falls from
+  // 6 W to 1.8 W per core while each core leaks 2 W. The expected ratios
+  // follow the loop rule with kp 8, ki 4, shift 0 and ratios 8 to 40.
+  task automatic run_budget_drop();
+    localparam int Periods = 20;
+    int budget_w[Periods];
+    int avg_w[Periods];
+    int est_w[Periods];
+    bit guard_on[Periods];
+    int exp_ratio[Periods];
+    int drop_checks;
+    budget_w = '{6144, 6144, 6144, 1843, 1843, 1843, 1843, 1843, 1843, 1843,
+                 1843, 1843, 1843, 1843, 1843, 1843, 1843, 1843, 1843, 1843};
+    avg_w = '{20480, 20480, 20480, 8192, 8192, 8192, 8192, 8192, 8192, 8192,
+              8192, 8192, 8192, 8192, 6000, 6000, 6000, 6000, 6000, 6000};
+    est_w = '{5120, 5120, 5120, 2048, 2048, 2048, 2048, 2048, 2048, 2048,
+              2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048};
+    guard_on = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0};
+    // Error -820 steps the integrator down by 3280 from 32768 to 0, held or not
+    exp_ratio = '{32, 40, 40, 19, 18, 16, 14, 13, 11, 10, 8, 8, 8, 8, 13, 13, 13, 13, 16, 19};
+    drop_checks = 0;
+    $display("budget drop: %0d periods", Periods);
+
+    // Restart from reset
+    rst_n = 0;
+    tick = '0;
+    alloc_done = 0;
+    dom_held = '0;
+    peak_thr = '0;
+    glob = '0;
+    glob.cap_en = 1;
+    glob.guard_en = 1;
+    glob.guard_margin = 16'd100;
+    glob.kp = 16'd8;
+    glob.ki = 16'd4;
+    glob.gain_shift = 5'd0;
+    glob.floor_ratio = ratio_t'(8);
+    glob.ceil_ratio = ratio_t'(40);
+    glob.parts_in_use = 4'd1;
+    for (int c = 0; c < NC; c++) core_map[c] = part_idx_t'(c / 4);
+    core_budget = '0;
+    core_est = '0;
+    part_avg = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+
+    for (int k = 0; k < Periods; k++) begin
+      glob.guard_en = guard_on[k];
+      for (int c = 0; c < 4; c++) begin
+        core_budget[c] = pwr_core_t'(budget_w[k]);
+        core_est[c] = pwr_core_t'(est_w[k]);
+      end
+      part_avg[0] = pwr_t'(avg_w[k]);
+      for (int t = 0; t < WindowCycles * PeriodWindows; t++) begin
+        tick = '0;
+        alloc_done = (t == 60);
+        tick.window = (t % WindowCycles) == WindowCycles - 1;
+        tick.period = t == WindowCycles * PeriodWindows - 1;
+        @(negedge clk);
+        if (ratio_valid) begin
+          expect_eq(part_ratio[0], exp_ratio[k], $sformatf("budget drop period %0d ratio", k));
+          expect_eq(dom_ratio[0], exp_ratio[k], $sformatf("budget drop period %0d domain", k));
+          expect_eq(dom_ratio[1], 8, $sformatf("budget drop period %0d idle domain", k));
+          drop_checks++;
+        end
+      end
+      // Guard steps down one per window to its minimum of 1
+      if (k == 13) begin
+        for (int c = 0; c < 4; c++) expect_eq(guard_cap[c], 1, "budget drop guard at minimum");
+      end
+    end
+    alloc_done = 0;
+    tick = '0;
+    expect_eq(drop_checks, Periods, "budget drop updates");
+    $display("budget drop: %0d updates checked", drop_checks);
   endtask
 
   initial begin
@@ -315,8 +396,12 @@ module tb_pi;
 
     $display("summary: %0d periods, %0d updates, %0d core holds, %0d guard steps, %0d checks",
              period_count, updates, holds_seen, guard_steps, checks);
-    $display("         %0d partition updates, %0d held by windup", model.active_updates,
-             model.windups);
+    $display("         %0d partition updates, %0d held by windup, %0d held steps down",
+             model.active_updates, model.windups, model.held_down);
+
+    // Run the directed budget drop
+    run_budget_drop();
+
     if (errors == 0 && updates > 0) begin
       $display("TEST PASSED");
       $finish;
