@@ -39,6 +39,7 @@ module kpc_therm
   logic        [NS-1:0] trip_q;
   logic        [NS-1:0] fault_q;
   logic        [NS-1:0] stuck_q;
+  logic        [NS-1:0] moved_q;
   logic        [NS-1:0] pend_q;
   temp_t       [NS-1:0] temp_q;
   temp_t       [NS-1:0] last_code_q;
@@ -58,6 +59,8 @@ module kpc_therm
 
   logic                 out_of_range;
   logic                 changed;
+  logic                 moved;
+  logic                 moved_next;
   age_t                 age_next;
   pwr_core_t            pwr_move;
   logic                 stuck_next;
@@ -114,8 +117,13 @@ module kpc_therm
   assign pwr_move = (s1_pwr_q > ref_pwr_q[s1_idx_q]) ? s1_pwr_q - ref_pwr_q[s1_idx_q]
       : ref_pwr_q[s1_idx_q] - s1_pwr_q;
 
+  assign moved = moved_q[s1_idx_q];
+  assign moved_next = !changed && (moved || (pwr_move > glob_i.stuck_delta));
+
+  // Count buckets only after the power has moved. A flat code under flat
+  // power is a steady state, so the silicon gets the full count to respond.
   always_comb begin
-    if (changed) begin
+    if (changed || !moved) begin
       age_next = '0;
     end else if (s1_pend_q && (age_q[s1_idx_q] != '1)) begin
       age_next = age_q[s1_idx_q] + 1'b1;
@@ -125,7 +133,7 @@ module kpc_therm
   end
 
   assign stuck_next = !changed && (stuck_q[s1_idx_q] || ((glob_i.stuck_buckets != '0)
-      && (age_next >= glob_i.stuck_buckets) && (pwr_move > glob_i.stuck_delta)));
+      && moved && (age_next >= glob_i.stuck_buckets)));
   assign faulted = out_of_range || stuck_next;
 
   // Apply thresholds with hysteresis
@@ -164,6 +172,7 @@ module kpc_therm
       trip_q      <= '0;
       fault_q     <= '0;
       stuck_q     <= '0;
+      moved_q     <= '0;
       temp_q      <= '0;
       last_code_q <= '0;
       age_q       <= '0;
@@ -173,6 +182,7 @@ module kpc_therm
       trip_q[s1_idx_q]      <= trip_next;
       fault_q[s1_idx_q]     <= fault_next;
       stuck_q[s1_idx_q]     <= stuck_next;
+      moved_q[s1_idx_q]     <= moved_next;
       temp_q[s1_idx_q]      <= temp_next;
       last_code_q[s1_idx_q] <= s1_code_q;
       age_q[s1_idx_q]       <= age_next;

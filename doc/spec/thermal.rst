@@ -14,7 +14,7 @@ Every register of the unit is reset by the active-low asynchronous block
 reset, and the unit has no other reset. After reset every flag, every
 ``temp_o`` value and ``prochot_o`` are 0, the screening pointer is at sensor
 0, and the stuck-sensor state of every sensor is cleared (last code 0, age 0,
-reference power 0, no bucket pending).
+reference power 0, moved flag clear, no bucket pending).
 
 Ports
 -----
@@ -144,10 +144,13 @@ Stuck sensor rule
 ~~~~~~~~~~~~~~~~~
 
 A flat code under flat power is a steady state and not a fault. A sensor is
-stuck only if its code has not changed for ``stuck_buckets`` buckets while
-its core's power has moved by more than ``stuck_delta`` since the code last
-changed. Each sensor keeps a last code ``K``, an 8-bit age ``A`` in buckets
-and a reference power ``Q``, and a bucket-pending bit. A bucket strobe
+stuck only if its code has stayed the same for ``stuck_buckets`` buckets
+counted from the moment its core's power first moved by more than
+``stuck_delta`` away from the power at the last code change. A code that
+sat still through a long idle period is therefore not faulted at the first
+load step, because the silicon gets the full count of buckets to warm. Each
+sensor keeps a last code ``K``, a reference power ``Q``, a moved flag ``M``,
+an 8-bit age ``A`` in buckets and a bucket-pending bit. A bucket strobe
 (``tick_i.bucket``) in cycle ``b`` sets the pending bit of every sensor. A
 screening in cycle ``t`` consumes the pending bit that was set before cycle
 ``t``. A strobe in the screening cycle itself stays pending for the next
@@ -161,17 +164,21 @@ screening:
    * - Case
      - Update
    * - ``x != K``
-     - ``K = x``, ``A = 0``, ``Q = p``, stuck cleared
-   * - ``x == K``
+     - ``K = x``, ``Q = p``, ``M = 0``, ``A = 0``, stuck cleared
+   * - ``x == K``, ``M = 0``
+     - ``A = 0``. ``M`` is set if ``|p - Q| > stuck_delta``. The pending
+       bit is consumed without counting
+   * - ``x == K``, ``M = 1``
      - ``A = min(A + pending, 255)``. Stuck is set when ``stuck_buckets``
-       is not 0, the new ``A >= stuck_buckets`` and ``|p - Q| >
-       stuck_delta``. Once set it holds until the code changes
+       is not 0 and the new ``A >= stuck_buckets``
 
-A ``stuck_buckets`` value of 0 turns the stuck rule off. The power is
-compared at the screening only, so power that moved away and came back
-within ``stuck_delta`` of ``Q`` does not make the sensor stuck. The stuck
-state is tracked for masked sensors too, but a masked sensor never reports
-it.
+Once set, stuck holds until the code changes, also when the power returns
+to ``Q``. The fault therefore comes at the screening that consumes the
+``stuck_buckets``-th bucket strobe after the screening that saw the move,
+which is at least ``stuck_buckets - 1`` buckets and at most
+``stuck_buckets`` buckets and 64 cycles after the power moved. A ``stuck_buckets`` value of 0 turns the stuck rule off.
+The power is compared at the screenings only. The stuck state is tracked for
+masked sensors too, but a masked sensor never reports it.
 
 Masked sensors
 --------------

@@ -234,8 +234,23 @@ module tb_therm;
     in.pwr[20] = 1100;
     repeat (34) cycle_step();
     if (fault[20]) fail("directed: stuck at a move of exactly the delta");
+    in.bucket = 1;
+    cycle_step();
+    in.bucket = 0;
+    repeat (40) cycle_step();
+    if (fault[20]) fail("directed: bucket counted without a move past the delta");
+
+    // Count two buckets from the screening that sees the move
     in.pwr[20] = 1101;
     repeat (34) cycle_step();
+    if (fault[20]) fail("directed: stuck at the move itself");
+    for (int b = 1; b <= 2; b++) begin
+      in.bucket = 1;
+      cycle_step();
+      in.bucket = 0;
+      repeat (40) cycle_step();
+      if (b == 1 && fault[20]) fail("directed: stuck after one bucket of two");
+    end
     if (!fault[20] || temp[20] != 12'hFFF) fail("directed: stuck sensor not faulted");
     in.code[20] = 701;
     repeat (34) cycle_step();
@@ -256,6 +271,67 @@ module tb_therm;
     in.prochot_n = 1;
     repeat (10) cycle_step();
     if (prochot) fail("directed: PROCHOT not released");
+  endtask
+
+
+  // One bucket strobe, then time for every sensor to be screened
+  task automatic bucket_step();
+    in.bucket = 1;
+    cycle_step();
+    in.bucket = 0;
+    repeat (40) cycle_step();
+  endtask
+
+  // Load step under a 10-bucket, 2 W stuck rule. Sensor 24 is healthy and
+  // follows the step two buckets late, sensor 28 is frozen.
+  task automatic directed_load_step();
+    localparam int Healthy = 24;
+    localparam int Frozen = 28;
+    $display("phase: directed load step, healthy and frozen sensors");
+    in.stuck_buckets = 10;
+    in.stuck_delta = 2048;
+    in.code[Healthy] = 800;
+    in.code[Frozen] = 900;
+    in.pwr[Healthy] = 1024;
+    in.pwr[Frozen] = 1024;
+    repeat (40) cycle_step();
+
+    // Idle at 1 W for 50 buckets
+    for (int b = 0; b < 50; b++) begin
+      bucket_step();
+      if (fault[Healthy] || fault[Frozen]) fail("load step: stuck while idle under flat power");
+    end
+
+    // Step to 6 W, then count buckets from the screening that sees the move
+    in.pwr[Healthy] = 6144;
+    in.pwr[Frozen] = 6144;
+    repeat (34) cycle_step();
+    if (fault[Healthy] || fault[Frozen] || dom_floor[6] || dom_floor[7])
+      fail("load step: stuck at the first screening after the step");
+    for (int b = 1; b <= 20; b++) begin
+      if (b >= 3) in.code[Healthy]++;
+      bucket_step();
+      if (fault[Healthy] || dom_floor[6]) fail($sformatf("load step: healthy sensor stuck at bucket %0d", b));
+      if (b < 10 && fault[Frozen]) fail($sformatf("load step: frozen sensor stuck at bucket %0d of 10", b));
+      if (b >= 10 && (!fault[Frozen] || temp[Frozen] != 12'hFFF || !dom_floor[7]))
+        fail($sformatf("load step: frozen sensor not stuck at bucket %0d", b));
+    end
+
+    // Return to 1 W, the healthy code cools two buckets late
+    in.pwr[Healthy] = 1024;
+    in.pwr[Frozen] = 1024;
+    for (int b = 1; b <= 20; b++) begin
+      if (b >= 3) in.code[Healthy]--;
+      bucket_step();
+      if (fault[Healthy]) fail($sformatf("load step: healthy sensor stuck at bucket %0d after the return", b));
+      if (!fault[Frozen] || !dom_floor[7]) fail($sformatf("load step: stuck fault released at bucket %0d at 1 W", b));
+    end
+
+    // Release on a code change
+    in.code[Frozen] = 901;
+    repeat (34) cycle_step();
+    if (fault[Frozen]) fail("load step: stuck kept after a code change");
+    in.stuck_buckets = 0;
   endtask
 
   initial begin
@@ -284,6 +360,7 @@ module tb_therm;
     do_reset(5);
 
     directed();
+    directed_load_step();
     $display("progress: directed done, %0d errors", errors);
 
     for (int phase = 0; phase < 6; phase++) begin

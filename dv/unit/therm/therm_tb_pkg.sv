@@ -38,6 +38,7 @@ package therm_tb_pkg;
     int age[NS];
     int ref_pwr[NS];
     bit stuck[NS];
+    bit moved[NS];
     bit pend[NS];
 
     // Screening pipeline
@@ -81,6 +82,7 @@ package therm_tb_pkg;
         age[i] = 0;
         ref_pwr[i] = 0;
         stuck[i] = 0;
+        moved[i] = 0;
         pend[i] = 0;
       end
       prochot = 0;
@@ -109,6 +111,7 @@ package therm_tb_pkg;
       int age_next;
       int move;
       bit stuck_next;
+      bit moved_next;
       bit faulted;
       bit out_of_range;
       bit request;
@@ -118,12 +121,14 @@ package therm_tb_pkg;
         i = s1_idx;
         out_of_range = (s1_code < in.smin) || (s1_code > in.smax);
         changed = (s1_code != last_code[i]);
-        if (changed) age_next = 0;
+        move = (s1_pwr > ref_pwr[i]) ? s1_pwr - ref_pwr[i] : ref_pwr[i] - s1_pwr;
+        // Buckets count from the screening after the one that saw the move
+        moved_next = !changed && (moved[i] || move > in.stuck_delta);
+        if (changed || !moved[i]) age_next = 0;
         else if (s1_pend && age[i] != 255) age_next = age[i] + 1;
         else age_next = age[i];
-        move = (s1_pwr > ref_pwr[i]) ? s1_pwr - ref_pwr[i] : ref_pwr[i] - s1_pwr;
         stuck_next = !changed && (stuck[i] || (in.stuck_buckets != 0 &&
-            age_next >= in.stuck_buckets && move > in.stuck_delta));
+            moved[i] && age_next >= in.stuck_buckets));
         faulted = out_of_range || stuck_next;
         if (s1_mask) begin
           warn[i] = 0;
@@ -159,6 +164,7 @@ package therm_tb_pkg;
           end
         end
         stuck[i] = stuck_next;
+        moved[i] = moved_next;
         last_code[i] = s1_code;
         age[i] = age_next;
         if (changed) ref_pwr[i] = s1_pwr;
