@@ -23,7 +23,6 @@ module kpc_droop_resp
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned CPD = Cfg.CoresPerDomain;
   localparam int unsigned NL = NumLevels - 1;
-  localparam int unsigned HoldW = 16;
   localparam int unsigned BaseIdxW = $clog2(BaselineEntries);
   localparam thr_count_t ThrMax = '1;
 
@@ -121,17 +120,17 @@ module kpc_droop_resp
   assign stretch_next  = (glob_i.action != ActionThrottle);
 
   // Per-core level, hold timer and action carry
-  level_t  [NC-1:0]            level_q;
-  level_t  [NC-1:0]            level_d;
-  level_t  [NC-1:0]            target;
-  logic    [NC-1:0][HoldW-1:0] hold_q;
-  logic    [NC-1:0][HoldW-1:0] hold_d;
-  logic    [NC-1:0]            expire;
-  effect_t [NC-1:0]            carry_q;
-  effect_t [NC-1:0]            carry_d;
-  level_t  [NC-1:0]            stretch_q;
-  level_t  [NC-1:0]            stretch_d;
-  logic    [NC-1:0]            evt_q;
+  level_t  [NC-1:0] level_q;
+  level_t  [NC-1:0] level_d;
+  level_t  [NC-1:0] target;
+  time_t   [NC-1:0] hold_q;
+  time_t   [NC-1:0] hold_d;
+  logic    [NC-1:0] expire;
+  effect_t [NC-1:0] carry_q;
+  effect_t [NC-1:0] carry_d;
+  level_t  [NC-1:0] stretch_q;
+  level_t  [NC-1:0] stretch_d;
+  logic    [NC-1:0] evt_q;
 
   for (genvar c = 0; c < NC; c++) begin : g_core
     localparam int unsigned D = c / CPD;

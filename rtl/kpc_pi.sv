@@ -32,20 +32,17 @@ module kpc_pi
   localparam int unsigned GrantW = PwrCoreW + CoreCntW;
   localparam int unsigned ErrW = PwrW + 1;
   localparam int unsigned ProdW = GainW + 1 + ErrW;
-  localparam int unsigned LoopW = 20;
-  localparam int unsigned TermW = 19;
-  localparam int unsigned OutW = 17;
-  localparam int unsigned MapW = OutW + RatioW;
+  localparam int unsigned MapW = PiOutW + RatioW;
   localparam int unsigned StepW = 4;
-  localparam logic [OutW-1:0] OutOne = OutW'(65536);
+  localparam pi_out_t OutOne = pi_out_t'(65536);
   localparam logic [MapW-1:0] MapRound = MapW'(32768);
   localparam ratio_t BootRatio = ratio_t'(Cfg.BootRatio);
-  localparam disp_t GuardMin = 4'd1;
+  localparam disp_t GuardMin = disp_t'(1);
 
   typedef logic signed [ErrW-1:0] err_t;
   typedef logic signed [ProdW-1:0] prod_t;
-  typedef logic signed [LoopW-1:0] loop_t;
-  typedef logic [OutW-1:0] out_t;
+  typedef pi_loop_t loop_t;
+  typedef pi_out_t out_t;
   typedef logic [GrantW-1:0] grant_t;
 
   typedef enum logic [2:0] {
@@ -75,8 +72,8 @@ module kpc_pi
   function automatic loop_t sat_term(input prod_t value);
     prod_t limit_hi;
     prod_t limit_lo;
-    limit_hi = prod_t'((1 << (TermW - 1)) - 1);
-    limit_lo = -prod_t'(1 << (TermW - 1));
+    limit_hi = prod_t'((1 << (PiTermW - 1)) - 1);
+    limit_lo = -prod_t'(1 << (PiTermW - 1));
     if (value > limit_hi) begin
       return loop_t'(limit_hi);
     end else if (value < limit_lo) begin
@@ -127,7 +124,7 @@ module kpc_pi
   logic last_part;
   logic part_in_use;
   part_idx_t sum_part;
-  logic [GainW-1:0] gain;
+  gain_t gain;
   prod_t product;
   prod_t shifted;
   loop_t integ_sum;
@@ -146,7 +143,7 @@ module kpc_pi
 
   assign last_core = core_q == CoreCntW'(NC - 1);
   assign last_part = part_q == PartCntW'(NP - 1);
-  assign part_in_use = 4'(part_q) < glob_i.parts_in_use;
+  assign part_in_use = part_count_t'(part_q) < glob_i.parts_in_use;
   assign sum_part = core_map_i[core_q];
 
   // Combine the held flags of each core and its domain
@@ -172,7 +169,7 @@ module kpc_pi
   // Map the output to a ratio
   assign span = (glob_i.ceil_ratio > glob_i.floor_ratio) ?
       glob_i.ceil_ratio - glob_i.floor_ratio : '0;
-  assign map_step = ratio_t'((map_q + MapRound) >> (OutW - 1));
+  assign map_step = ratio_t'((map_q + MapRound) >> (PiOutW - 1));
 
   // Sequence the update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,7 +286,7 @@ module kpc_pi
   // Form the core and domain requests
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
-      if (4'(core_map_i[c]) < glob_i.parts_in_use) begin
+      if (part_count_t'(core_map_i[c]) < glob_i.parts_in_use) begin
         core_req[c] = stage_q[core_map_i[c]];
       end else begin
         core_req[c] = glob_i.floor_ratio;

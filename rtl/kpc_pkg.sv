@@ -330,4 +330,12 @@ package kpc_pkg;
   typedef logic [NumRatios-1:0][VcodeW-1:0] vf_table_t;
   typedef logic [BaselineEntries-1:0][CountW-1:0] baseline_t;
 
+  // PI and thermal
+  localparam int unsigned PiOutW = 17;  // Q1.16, 0 to 1.0
+  localparam int unsigned PiTermW = 19;  // saturated proportional and integral terms
+  localparam int unsigned PiLoopW = 20;  // signed sums of a term and the integrator
+  localparam int unsigned ProchotFilterLen = 4;  // samples that must agree
+  typedef logic [PiOutW-1:0] pi_out_t;
+  typedef logic signed [PiLoopW-1:0] pi_loop_t;
+
 endpackage

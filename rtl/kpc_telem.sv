@@ -46,18 +46,18 @@ module kpc_telem
   localparam int NumWords = NumIndices / Lanes;
   localparam int WordW = $clog2(NumWords);
   localparam int UsedWords = NumCounters / Lanes;
-  localparam int WinCountW = 16;
 
   typedef logic [WordW-1:0] word_t;
   typedef logic [LaneW-1:0] lane_t;
   typedef logic [CounterIdxW-1:0] index_t;
-  typedef logic [WinCountW-1:0] win_count_t;
+  typedef time_t win_count_t;
   localparam int WordBits = Lanes * int'(CounterW);
 
   typedef counter_t [Lanes-1:0] word_data_t;
   typedef logic [WordBits-1:0] word_raw_t;
 
   localparam word_t LastWord = word_t'(NumWords - 1);
+  localparam lane_t LastLane = lane_t'(Lanes - 1);
   localparam word_t EndWord = word_t'(UsedWords);
 
   // Update phases of one word, port and adder use
@@ -222,8 +222,8 @@ module kpc_telem
       unique case (phase_q)
         PhaseRead: begin
           drain       = word_q != '0;
-          drain_index = {word_q - 1'b1, lane_t'(3)};
-          add_in      = wbuf_q[3];
+          drain_index = {word_q - 1'b1, LastLane};
+          add_in      = wbuf_q[LastLane];
         end
         PhaseWrite: begin
           drain       = word_q != EndWord;
@@ -371,8 +371,10 @@ module kpc_telem
 `ifndef SYNTHESIS
   // Disable iff on the asynchronous reset is intended for these checks
   /* verilator lint_off SYNCASYNCNET */
-  logic [2:0] rsp_wait_q;
-  logic       outstanding_q;
+  localparam int RspBound = 4;
+  typedef logic [$clog2(RspBound):0] rsp_wait_t;
+  rsp_wait_t rsp_wait_q;
+  logic      outstanding_q;
 
   // Track the outstanding read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -395,7 +397,7 @@ module kpc_telem
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cnt_req_i.valid |-> !outstanding_q || rsp_q.valid);
   a_response_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q |-> rsp_wait_q < 3'd4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q |-> rsp_wait_q < rsp_wait_t'(RspBound));
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_q.valid |-> outstanding_q);
   a_update_done :

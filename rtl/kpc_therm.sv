@@ -26,12 +26,10 @@ module kpc_therm
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned CPD = Cfg.CoresPerDomain;
   localparam int unsigned IdxW = (NS > 1) ? unsigned'($clog2(NS)) : 1;
-  localparam int unsigned AgeW = 8;
-  localparam int unsigned ProchotFilter = 4;
   localparam temp_t FaultCode = '1;
 
   typedef logic [IdxW-1:0] sensor_idx_t;
-  typedef logic [AgeW-1:0] age_t;
+  typedef bucket_count_t age_t;
   typedef logic [TempW:0] temp_sum_t;
 
   // Per-sensor state
@@ -193,7 +191,7 @@ module kpc_therm
   end
 
   kpc_therm_prochot #(
-      .FilterLen(ProchotFilter)
+      .FilterLen(ProchotFilterLen)
   ) u_prochot (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
