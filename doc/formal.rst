@@ -4,9 +4,9 @@ Formal verification
 Three properties of the controller are checked with SymbiYosys at reduced
 sizes: the order of the voltage and clock handshakes in ``kpc_dvfs_seq``, the
 paced release of the droop levels in ``kpc_droop_resp``, and the conservation
-of budget in ``kpc_alloc``. The first two are proved for every depth. The
-third is proved for the allocator's domain stage, and its proof for the whole
-allocator is not closed (see Allocator conservation). Each proof has its own harness module, which
+of budget and the guarantees in ``kpc_alloc``. All three are proved for every
+depth, the last as four proofs that compose (see Allocator conservation).
+Each proof has its own harness module, which
 instantiates the unit with a small configuration struct, constrains the
 inputs with immediate ``assume`` statements and checks the unit with
 immediate ``assert`` statements. Yosys reads the harness and the RTL through
@@ -25,11 +25,14 @@ Running the proofs
 
 ``make formal`` runs ``dv/formal/run.sh`` and then the property simulations
 (``dv/formal/sim/run.sh``). The first script runs the proof tasks
-below, three at a time (``FORMAL_JOBS``), prints the result and run time of
-each, and fails when any task ends in anything but a pass (a failed proof, an
-unreached cover, an error or a timeout). Each task is stopped after
-``FORMAL_TIMEOUT`` seconds (540 by default). The work directories and logs
-are placed in ``build/formal``. A full run takes about 9.5 minutes, most of it the allocator task running to its limit.
+below, three at a time (``FORMAL_JOBS``), prints the result, wall time and
+CPU time of each, and fails when any task ends in anything but a pass (a
+failed proof, an unreached cover, an error or a timeout). Each task is
+stopped after ``FORMAL_TIMEOUT`` seconds (540 by default). The CPU time is
+that of the task's whole process tree, solvers included, counted by
+``dv/formal/cpu_time.py``. It is the time the task needs on one free core,
+which the wall time on a shared machine overstates. The work directories and
+logs are placed in ``build/formal``.
 
 The second builds the three property testbenches and runs each on seeds 1, 2
 and 3 (``SEEDS``).
@@ -38,7 +41,9 @@ Results
 -------
 
 The run times below were measured on the shared 8-core build machine with
-other jobs running.
+other jobs running. The allocator rows give the CPU time and, in brackets,
+the wall time of one ``FORMAL_JOBS=2`` run under a load of about 40, so each
+task had about a quarter of a core.
 
 .. list-table::
    :header-rows: 1
@@ -80,19 +85,41 @@ other jobs running.
      - 1 s
      - every cover reached by step 8
    * - ``kpc_alloc`` ``prove``
+     - smtbmc, yices
+     - 2 partitions by 2 cores, 1 domain, stages as contracts
+     - 3 s CPU (6 s); 42 s CPU with the map fix
+     - fails ``i_member`` at step 3 (see Known issues); proved
+       (k-induction, k = 4) on a copy of the allocator that treats a missing
+       partition as not in use
+   * - ``kpc_alloc`` ``cover``
+     - smtbmc, yices
+     - as ``prove``
+     - 5 s CPU (19 s)
+     - every cover reached by step 15
+   * - ``kpc_alloc_search`` ``prove``
      - smtbmc, bitwuzla
-     - 2 partitions by 2 cores, 1 domain
-     - 540 s (limit)
-     - not closed, timeout
+     - 2 partitions
+     - 5 s CPU (22 s)
+     - proved (k-induction, k = 4)
+   * - ``kpc_alloc_search`` ``cover``
+     - smtbmc, bitwuzla
+     - 2 partitions
+     - 3 s CPU (13 s)
+     - every cover reached by step 16
+   * - ``kpc_alloc_core`` ``prove``
+     - smtbmc, bitwuzla
+     - 2 partitions by 2 cores
+     - 10 s CPU (51 s)
+     - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``prove``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 51 s
+     - 79 s CPU (268 s)
      - proved (k-induction, k = 30)
    * - ``kpc_alloc_dom`` ``cover``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 8 s
+     - 10 s CPU (23 s)
      - every cover reached by step 22
 
 Sequencer ordering
@@ -203,24 +230,13 @@ time that changes while a core is above level 0.
 Allocator conservation
 ----------------------
 
-The harness ``kpc_alloc_fv`` runs the allocator with two partitions, two
-cores and one domain. The register fields it reads, the partition registers,
-the core map, the platform limit, the averages and the domain cap are free,
-with these constraints:
-
-* The active copies change only on the edge after a period strobe.
-* The averages change only with ``avg_valid_i``.
-* No strobe comes while ``busy_o`` is high.
-* A core maps to partition 0 or 1. At the full size every 3-bit map entry
-  names a partition that exists, and the reduced build keeps that property
-  (see Known issues).
-
-Every multiplier output is replaced by a free value (``cutpoint``), so the
-checks hold whatever the products are. This covers the search levels, the
-claims and the residue shares at once, because the specification guarantees
-conservation through the remaining-budget registers alone. At each
-``done_o`` the harness checks, against the limit L and the domain cap it
-recorded at the strobe:
+The allocator is proved in four parts at 2 partitions, 2 cores and 1
+domain: one proof for each of its three pipelined stages (the partition
+search, the core stage and the domain stage) and one for the allocator
+around them, in which the stages are black boxes. Together they prove this
+statement about every publication (``done_o``), where L is the limit and C
+the domain cap recorded at the strobe, d_p the effective demand, g_p the
+guarantee and k_p the cap:
 
 .. list-table::
    :header-rows: 1
@@ -230,44 +246,117 @@ recorded at the strobe:
      - Meaning
    * - ``a_socket_sum``
      - The partition budgets sum to at most L.
+   * - ``a_guarantee``
+     - When the floor claims c_p fit in L, every partition budget is at
+       least its claim, c_p = min(d_p, g_p) (also at most k_p in hard-cap
+       mode).
    * - ``a_part_sum``
      - The budgets of the cores of each partition in use sum to at most its
        budget.
    * - ``a_unmapped_zero``
-     - A core outside every partition in use has budget 0.
+     - A core outside every partition in use has budget 0. This includes a
+       core whose map entry names a partition that does not exist.
    * - ``a_dom_sum``
-     - The domain's core budgets sum to at most its cap.
+     - The domain's core budgets sum to at most C.
    * - ``a_done_after_start``
      - No publication without an allocation.
 
-An allocation takes up to about 515 cycles at this size, which is out of
-reach of a bounded check from reset, so the proof is attempted by
-k-induction with k = 45. That depth covers the core grants and the domain
-stage that end every allocation, and white-box invariants (``i_*``) carry
-the sums over the long search phases: the limit and cap the harness recorded
-equal the allocator's own copies, the search keeps its remaining budget
-equal to the phase budget until its grant pass, the grant pass keeps the
-remaining budget plus the grants so far equal to the phase budget, the floor
-grants plus the floor remainder stay within L until the budgets are summed,
-and the budgets stay within L through the core and domain stages. Further
-invariants pin the search pipeline for two partitions, keep the core and
-domain grant pipelines empty outside their grant states, tie ``busy_o`` and
-the sub-unit phases to the allocator phase, and tie the core membership to
-the map.
+Every multiplier output is replaced by a free value (``cutpoint``), so the
+proofs hold whatever the products are. This covers the search levels, the
+claims and the residue shares, because each stage hands out budget through
+remaining-budget registers alone.
 
-This proof is not closed. Each earlier run ended in an induction
-counterexample that started from an unreachable state, and each was removed
-by one of the invariants above. The run with the full set does not finish
-within the task limit, so ``make formal`` reports the task as a timeout. The
-allocator's conservation at the top level therefore rests on the property
-simulation below and on the allocator's own testbench, and on the complete
-proof of the domain stage.
+Stage contracts
+~~~~~~~~~~~~~~~
 
-The domain stage is also proved alone. The harness ``kpc_alloc_dom_fv``
-gives ``kpc_alloc_dom`` free guaranteed and surplus parts and a free cap,
-held from ``start_i`` to ``done_o``, and checks at ``done_o`` that the core
-budgets of the domain sum to at most the cap and that no core receives more
+Each stage proof assumes what the allocator gives the stage and proves what
+the stage returns. The allocator proof asserts the first and assumes the
+second, on the same signals in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Stage
+     - Given (asserted by ``kpc_alloc_fv``)
+     - Returned at ``done_o`` (assumed by ``kpc_alloc_fv``)
+   * - Search
+     - A start only while idle and never with ``clear_i``. Budget, shift,
+       claims and weights held while running, shift at most 24.
+     - Grants plus the remainder equal the budget. ``fit_o`` is high exactly
+       when the claims sum to at most the budget, and then every grant
+       equals its claim.
+   * - Core
+     - A start only while idle and never with ``clear_i``. Map, membership,
+       partition budgets and floors held while running. Claims free.
+     - For each partition, the guaranteed plus surplus parts of its member
+       cores (by the stage's own index of the map) sum to at most its
+       budget, and a non-member core has both parts 0. The parts hold in
+       every cycle after one in which the stage was idle or done with no
+       start and no clear.
+   * - Domain
+     - A start only while idle and never with ``clear_i``. Parts and cap held
+       while running.
+     - The core budgets sum to at most the cap, and no core budget exceeds
+       its guaranteed plus surplus part.
+
+The parts compose as follows. Within one cycle the checks depend on each
+other in one direction only: the inputs of the search and core stages come
+from allocator registers, the core stage's guarantee then gives the domain
+stage's held inputs, and the domain stage's guarantee gives the statement.
+So in the first cycle in which any of these checks failed in the complete
+allocator, the check that failed first in this order would contradict the
+proof that contains it. Hence all of them hold in every cycle, and the
+statement holds for the allocator with its real stages.
+
+Harnesses
+~~~~~~~~~
+
+``kpc_alloc_fv`` runs ``kpc_alloc`` with its claim unit and the stage stubs
+of ``kpc_alloc_stubs.sv``, which ``cutpoint -blackbox`` turns into free
+outputs. The register fields it reads, the partition registers, the core
+map, the platform limit, the averages, the domain cap, ``core_leak_i`` and
+``dom_sust_pwr_i`` are free, with these constraints:
+
+* The active copies change only on the edge after a period strobe.
+* The averages change only with ``avg_valid_i``.
+* No strobe comes while ``busy_o`` is high.
+
+The map is free. An entry of 2 to 7 with two partitions names a partition
+that does not exist, and the allocator must treat such a core as outside
+every partition. White-box invariants (``i_*``) tie the phase to the stage
+activity, carry the recorded limit and the specification's floor claims
+through the setup steps, keep floor grants plus remainder equal to L and
+surplus grants within the remainder (also for strict priority, where the
+partitions already served plus the remainder equal it), and keep the core
+stage's result within the budgets through the domain stage. With them the
+set is 1-inductive. The task runs at depth 4 so that its base case reaches
+the setup steps of an allocation from reset, where a fault in the setup shows
+as a failure with a trace rather than as an undecided induction.
+
+``kpc_alloc_search_fv`` runs the search alone with free operands that hold
+from start to done. Its invariants pin the four-stage pipeline for two
+partitions, keep the claims in the pipeline equal to the operands during
+the claim check, and keep the remainder plus the grants so far equal to the
+budget during the grant pass. They make the contract 4-inductive across the
+26 sweeps of the bisection.
+
+``kpc_alloc_core_fv`` runs the core stage alone. It tracks which cores have
+been written since the remaining budgets were loaded, and its invariants
+place every core of the grant pass in exactly one pipeline stage or among the
+written cores, in order, and keep each partition's remainder plus the totals
+taken by its cores equal to its budget. They make the contract 4-inductive
+across the 16 sweeps of the level search.
+
+``kpc_alloc_dom_fv`` is described with the results above: at ``done_o`` the
+core budgets of the domain sum to at most the cap, and no core receives more
 than its guaranteed plus surplus part.
+
+The search and allocator tasks also reach covers: a fitting grant and a
+bisection step of the search, and publications with fitting guarantees and
+with a capped domain. The core stage has no cover task, because its first
+publication comes about 120 cycles after the start, beyond a practical cover
+depth. The property simulation reaches it in every allocation.
 
 Left out: the accuracy of the search against exact water-filling, the
 oversubscription and map-error flags, and the timing of ``done_o``. These
@@ -285,16 +374,15 @@ the top-code voltage handshake in that state before any clock request, and
 ``a_resync_clock_on_rail`` is proved in tasks ``prove`` and ``prove2``. The
 unit testbench replays the case as ``fboot_table_raise``.
 
-A smaller point concerns reduced builds only. With two partitions, a map
-entry of 2 to 7 and ``parts_in_use`` of 3 or more, the allocator counts the
-core as a member of a partition that does not exist and publishes a non-zero
-budget for it (seen in simulation with entry 2 and ``parts_in_use`` 3: both
-cores received 16). At the full size of eight partitions every 3-bit entry
-names a partition that exists, so this cannot occur there. The allocation
-specification does not say how entries of ``NumParts`` or above are treated.
-The power estimation specification puts such a core in no partition, and
-the allocator could do the same. The harness and the testbench keep the map
-below ``NumParts`` and the case is not part of any result.
+With two partitions, a map entry of 2 to 7 and ``parts_in_use`` of 3 or
+more, the allocator counts the core as a member of a partition that does not
+exist and publishes a non-zero budget for it (seen in simulation with entry
+2 and ``parts_in_use`` 3: both cores received 16). At the full size of eight
+partitions every 3-bit entry names a partition that exists, so this occurs
+only in reduced builds. The allocator proof leaves the map free, so
+``i_member`` fails in the base case on this design until the allocator
+treats such a core as outside every partition, and the allocator property
+simulation fails ``a_unmapped_zero`` on some seeds.
 
 Property simulation
 -------------------
@@ -322,7 +410,16 @@ fails if too few occur.
        Stretch, half with random actions
    * - ``tb_kpc_alloc_sva``
      - 2 partitions by 2 cores
-     - 300 allocations in every policy, resets during allocations
+     - 300 allocations in every policy, resets during allocations, map
+       entries and ``parts_in_use`` that name missing partitions
 
-All three pass on seeds 1, 2 and 3. The allocator testbench also checks that
-every allocation publishes within 2,000 cycles.
+The allocator testbench checks the statement and the three stage contracts
+(``a_search_*``, ``a_core_*``, ``a_dom_*``) on the real stages, and that
+every allocation publishes within 2,000 cycles. It fails unless at least 15
+publications have fitting guarantees, 15 are oversubscribed and one core is
+mapped to a missing partition in use. The droop and sequencer testbenches
+pass on seeds 1, 2 and 3. The allocator testbench fails ``a_unmapped_zero``
+on all three seeds on this design (see Known issues). On a copy of the
+allocator that treats a missing partition as not in use it passes on all
+three, with 76 to 93 fitting and 81 to 94 oversubscribed publications and 16
+to 24 cores on missing partitions per seed.

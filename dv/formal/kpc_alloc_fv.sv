@@ -19,7 +19,9 @@ module kpc_alloc_fv
     input pwr_t                     plat_pwr_limit_i,
     input logic                     avg_valid_i,
     input pwr_core_t  [NumCore-1:0] core_avg_i,
-    input pwr_t                     dom_cap_i
+    input pwr_t                     dom_cap_i,
+    input pwr_t                     dom_sust_pwr_i,
+    input pwr_core_t  [NumCore-1:0] core_leak_i
 );
 
   localparam kpc_cfg_t Cfg = '{
@@ -37,6 +39,8 @@ module kpc_alloc_fv
       DispatchReset: 15,
       RingDepth: 64
   };
+  localparam int unsigned SumW = PwrW + 2;
+  localparam int unsigned PartW = (NumPart > 1) ? $clog2(NumPart) : 1;
 
   tick_t                    tick;
   glob_regs_t               glob;
@@ -73,6 +77,8 @@ module kpc_alloc_fv
       .avg_valid_i     (avg_valid_i),
       .core_avg_i      (core_avg_i),
       .dom_cap_i       (dom_cap_i),
+      .dom_sust_pwr_i  (dom_sust_pwr_i),
+      .core_leak_i     (core_leak_i),
       .busy_o          (busy),
       .done_o          (done),
       .part_budget_o   (part_budget),
@@ -115,7 +121,8 @@ module kpc_alloc_fv
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ran_q <= 1'b0;
+      ran_q  <= 1'b0;
+      plat_q <= '0;
     end else begin
       if (period_i && cap_en_i) begin
         plat_q <= plat_pwr_limit_i;
@@ -128,7 +135,8 @@ module kpc_alloc_fv
     end
   end
 
-  // Constrain reset, strobes and the active register copies
+  // Constrain reset, strobes and the active register copies. Every map
+  // entry is legal input, including one that names no partition.
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
@@ -145,19 +153,44 @@ module kpc_alloc_fv
       assume (part_i == part_q);
       assume (core_map_i == core_map_q);
     end
-    // Map only to partitions that exist, as a 3-bit map always does at full size
-    for (int unsigned c = 0; c < NumCore; c++) begin
-      assume (int'(core_map_i[c]) < NumPart);
-    end
     if (!first_q && !avg_valid_i) begin
       assume (core_avg_i == core_avg_q);
     end
   end
 
+  // Form the floor claims of the specification
+  logic [NumPart-1:0] in_use;
+  logic [NumPart-1:0] has_core;
+  pwr_t [NumPart-1:0] demand;
+  pwr_t [NumPart-1:0] claim;
+  logic [   SumW-1:0] claim_sum;
+  logic               claims_fit;
+
+  always_comb begin
+    claim_sum = '0;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      in_use[p]   = p < 32'(parts_in_use_i);
+      has_core[p] = 1'b0;
+      for (int unsigned c = 0; c < NumCore; c++) begin
+        if (32'(core_map_i[c]) == p) begin
+          has_core[p] = 1'b1;
+        end
+      end
+      demand[p] = (in_use[p] && has_core[p]) ? part_i[p].demand : '0;
+      claim[p]  = (demand[p] < part_i[p].guarantee) ? demand[p] : part_i[p].guarantee;
+      if (policy_i == PolicyHardCap && part_i[p].cap < claim[p]) begin
+        claim[p] = part_i[p].cap;
+      end
+      claim_sum = claim_sum + SumW'(claim[p]);
+    end
+  end
+
+  assign claims_fit = claim_sum <= SumW'(limit_q);
+
   // Sum the published budgets
-  logic [   PwrW+1:0]           socket_sum;
-  logic [NumPart-1:0][PwrW+1:0] part_sum;
-  logic [   PwrW+1:0]           dom_sum;
+  logic [   SumW-1:0]           socket_sum;
+  logic [NumPart-1:0][SumW-1:0] part_sum;
+  logic [   SumW-1:0]           dom_sum;
   logic                         stray;
 
   always_comb begin
@@ -166,24 +199,24 @@ module kpc_alloc_fv
     dom_sum    = '0;
     stray      = 1'b0;
     for (int unsigned p = 0; p < NumPart; p++) begin
-      socket_sum = socket_sum + (PwrW + 2)'(part_budget[p]);
+      socket_sum = socket_sum + SumW'(part_budget[p]);
     end
     for (int unsigned c = 0; c < NumCore; c++) begin
-      dom_sum = dom_sum + (PwrW + 2)'(core_budget[c]);
-      if (int'(core_map_i[c]) < NumPart && int'(core_map_i[c]) < int'(parts_in_use_i)) begin
-        part_sum[core_map_i[c]] = part_sum[core_map_i[c]] + (PwrW + 2)'(core_budget[c]);
+      dom_sum = dom_sum + SumW'(core_budget[c]);
+      if (32'(core_map_i[c]) < NumPart && 4'(core_map_i[c]) < parts_in_use_i) begin
+        part_sum[PartW'(core_map_i[c])] = part_sum[PartW'(core_map_i[c])] + SumW'(core_budget[c]);
       end else if (core_budget[c] != '0) begin
         stray = 1'b1;
       end
     end
   end
 
-  // Check conservation at every publication
+  // Check conservation and the guarantees at every publication
   always_comb begin
     if (rst_ni && done) begin
       a_done_after_start : assert (ran_q);
-      a_socket_sum : assert (socket_sum <= (PwrW + 2)'(limit_q));
-      a_dom_sum : assert (dom_sum <= (PwrW + 2)'(cap_q));
+      a_socket_sum : assert (socket_sum <= SumW'(limit_q));
+      a_dom_sum : assert (dom_sum <= SumW'(cap_q));
       a_unmapped_zero : assert (!stray);
     end
     if (!rst_ni) begin
@@ -194,7 +227,10 @@ module kpc_alloc_fv
   for (genvar p = 0; p < NumPart; p++) begin : g_part
     always_comb begin
       if (rst_ni && done) begin
-        a_part_sum : assert (part_sum[p] <= (PwrW + 2)'(part_budget[p]));
+        a_part_sum : assert (part_sum[p] <= SumW'(part_budget[p]));
+      end
+      if (rst_ni && done && claims_fit) begin
+        a_guarantee : assert (part_budget[p] >= claim[p]);
       end
     end
   end
@@ -202,16 +238,174 @@ module kpc_alloc_fv
   // Reach a publication with a capped domain
   always_comb begin
     if (rst_ni) begin
-      c_done : cover (done && part_budget != '0);
-      c_dom_capped : cover (done && dom_oversub[0]);
+      c_done : cover (done && part_budget != '0 && claims_fit && claim_sum != '0);
+      c_dom_capped : cover (done && dom_oversub[0] && core_budget != '0);
     end
   end
 
-  // Relate the phase results to the recorded limit. These white-box
-  // invariants are proved like every other assertion and carry the sums
-  // across the long search phases, so that k-induction needs to cover only
-  // the last steps of each phase.
+  // Stage contracts. Each stage is proved alone against the contract in its
+  // own harness. Here the stages are black boxes whose outputs are free
+  // except for the contract, assumed for what a stage returns and asserted
+  // for what it is given.
+  logic                          search_run_q;
+  logic                          core_run_q;
+  logic                          core_quiet_q;
+  logic                          dom_run_q;
+
+  pwr_t                          eng_budget_prev_q;
+  logic      [        4:0]       eng_shift_prev_q;
+  pwr_t      [NumPart-1:0]       eng_claim_prev_q;
+  logic      [NumPart-1:0][15:0] eng_weight_prev_q;
+  logic      [NumCore-1:0]       member_prev_q;
+  pwr_t      [NumPart-1:0]       budget_prev_q;
+  pwr_t      [NumPart-1:0]       floor_prev_q;
+  pwr_core_t [NumCore-1:0]       guar_prev_q;
+  pwr_core_t [NumCore-1:0]       surplus_prev_q;
+  pwr_t                          dom_cap_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    eng_budget_prev_q <= u_dut.eng_budget_q;
+    eng_shift_prev_q <= u_dut.eng_shift_q;
+    eng_claim_prev_q <= u_dut.eng_claim_q;
+    eng_weight_prev_q <= u_dut.eng_weight_q;
+    member_prev_q <= u_dut.member_q;
+    budget_prev_q <= u_dut.budget_q;
+    floor_prev_q <= u_dut.floor_q;
+    guar_prev_q <= u_dut.core_guar;
+    surplus_prev_q <= u_dut.core_surplus;
+    dom_cap_prev_q <= u_dut.dom_cap_q[0];
+    core_quiet_q      <= rst_ni && (!core_run_q || u_dut.core_done) && !u_dut.start &&
+        !u_dut.core_start_q;
+    if (!rst_ni || u_dut.start || u_dut.eng_done) begin
+      search_run_q <= 1'b0;
+    end else if (u_dut.eng_start_q) begin
+      search_run_q <= 1'b1;
+    end
+    if (!rst_ni || u_dut.start || u_dut.core_done) begin
+      core_run_q <= 1'b0;
+    end else if (u_dut.core_start_q) begin
+      core_run_q <= 1'b1;
+    end
+    if (!rst_ni || u_dut.start || u_dut.dom_done) begin
+      dom_run_q <= 1'b0;
+    end else if (u_dut.core_done) begin
+      dom_run_q <= 1'b1;
+    end
+  end
+
+  // Search contract
+  logic [SumW-1:0] eng_claim_sum;
+  logic [SumW-1:0] eng_grant_sum;
+
+  always_comb begin
+    eng_claim_sum = '0;
+    eng_grant_sum = SumW'(u_dut.eng_remain);
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      eng_claim_sum = eng_claim_sum + SumW'(u_dut.eng_claim_q[p]);
+      eng_grant_sum = eng_grant_sum + SumW'(u_dut.eng_grant[p]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      if (u_dut.eng_start_q) begin
+        s_start_idle : assert (!search_run_q && !u_dut.start);
+      end
+      if (search_run_q) begin
+        s_operands_held :
+        assert (u_dut.eng_budget_q == eng_budget_prev_q && u_dut.eng_shift_q == eng_shift_prev_q &&
+                u_dut.eng_claim_q == eng_claim_prev_q && u_dut.eng_weight_q == eng_weight_prev_q);
+      end
+      if (u_dut.eng_start_q || search_run_q) begin
+        s_shift_range : assert (u_dut.eng_shift_q <= 5'd24);
+      end
+    end
+    if (rst_ni && u_dut.eng_done) begin
+      assume (search_run_q);
+      assume (eng_grant_sum == SumW'(u_dut.eng_budget_q));
+      assume (u_dut.eng_fit == (eng_claim_sum <= SumW'(u_dut.eng_budget_q)));
+      if (eng_claim_sum <= SumW'(u_dut.eng_budget_q)) begin
+        assume (u_dut.eng_grant == u_dut.eng_claim_q);
+      end
+    end
+  end
+
+  // Core stage contract
+  logic [NumPart-1:0][SumW-1:0] core_total;
+  logic                         core_stray;
+
+  always_comb begin
+    core_total = '0;
+    core_stray = 1'b0;
+    for (int unsigned c = 0; c < NumCore; c++) begin
+      if (u_dut.member_q[c]) begin
+        core_total[PartW'(core_map_i[c])] = core_total[PartW'(core_map_i[c])] +
+            SumW'(u_dut.core_guar[c]) + SumW'(u_dut.core_surplus[c]);
+      end else if (u_dut.core_guar[c] != '0 || u_dut.core_surplus[c] != '0) begin
+        core_stray = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      if (u_dut.core_start_q) begin
+        k_start_idle : assert (!core_run_q && !u_dut.start);
+      end
+      if (core_run_q) begin
+        k_operands_held :
+        assert (core_map_i == core_map_q && u_dut.member_q == member_prev_q &&
+                u_dut.budget_q == budget_prev_q && u_dut.floor_q == floor_prev_q);
+      end
+    end
+    if (rst_ni && u_dut.core_done) begin
+      assume (core_run_q);
+      assume (!core_stray);
+      for (int unsigned p = 0; p < NumPart; p++) begin
+        assume (core_total[p] <= SumW'(u_dut.budget_q[p]));
+      end
+    end
+    if (rst_ni && core_quiet_q) begin
+      assume (u_dut.core_guar == guar_prev_q && u_dut.core_surplus == surplus_prev_q);
+    end
+  end
+
+  // Domain stage contract
+  logic [SumW-1:0] dom_out_sum;
+
+  always_comb begin
+    dom_out_sum = '0;
+    for (int unsigned c = 0; c < NumCore; c++) begin
+      dom_out_sum = dom_out_sum + SumW'(u_dut.dom_budget[c]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      if (u_dut.core_done) begin
+        d_start_idle : assert (!dom_run_q && !u_dut.start);
+      end
+      if (dom_run_q) begin
+        d_operands_held :
+        assert (u_dut.core_guar == guar_prev_q && u_dut.core_surplus == surplus_prev_q &&
+                u_dut.dom_cap_q[0] == dom_cap_prev_q);
+      end
+    end
+    if (rst_ni && u_dut.dom_done) begin
+      assume (dom_run_q);
+      assume (dom_out_sum <= SumW'(u_dut.dom_cap_q[0]));
+      for (int unsigned c = 0; c < NumCore; c++) begin
+        assume (17'(u_dut.dom_budget[c]) <= 17'(u_dut.core_guar[c]) + 17'(u_dut.core_surplus[c]));
+      end
+    end
+  end
+
+  // Name the allocator phases
+  localparam logic [3:0] StIdle = 4'd0;
   localparam logic [3:0] StSetupLimit = 4'd1;
+  localparam logic [3:0] StSetupMin = 4'd2;
+  localparam logic [3:0] StSetupClaim = 4'd3;
+  localparam logic [3:0] StSetupWeight = 4'd4;
   localparam logic [3:0] StFloor = 4'd5;
   localparam logic [3:0] StSurplusSetup = 4'd6;
   localparam logic [3:0] StSurplus = 4'd7;
@@ -219,22 +413,23 @@ module kpc_alloc_fv
   localparam logic [3:0] StSum = 4'd9;
   localparam logic [3:0] StCore = 4'd10;
   localparam logic [3:0] StDomain = 4'd11;
-  localparam logic [2:0] SearchCheck = 3'd1;
-  localparam logic [2:0] SearchGrant = 3'd3;
 
-  logic [3:0] phase;
-  logic [2:0] search_phase;
+  logic [        3:0] phase;
+  logic               published;
   logic [NumCore-1:0] member_ok;
-  logic [PwrW+1:0] floor_sum;
-  logic [PwrW+1:0] surplus_sum;
-  logic [PwrW+1:0] budget_sum;
+  logic [   SumW-1:0] floor_sum;
+  logic [   SumW-1:0] surplus_sum;
+  logic [   SumW-1:0] budget_sum;
+  logic [   SumW-1:0] served_sum;
+  logic [NumPart-1:0] served;
 
   assign phase = 4'(u_dut.state_q);
-  assign search_phase = 3'(u_dut.u_search.state_q);
+  assign published = (phase == StIdle) && done;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCore; c++) begin
-      member_ok[c] = u_dut.member_q[c] == (4'(core_map_i[c]) < parts_in_use_i);
+      member_ok[c] = u_dut.member_q[c] ==
+          (32'(core_map_i[c]) < NumPart && 4'(core_map_i[c]) < parts_in_use_i);
     end
   end
 
@@ -242,142 +437,139 @@ module kpc_alloc_fv
     floor_sum   = '0;
     surplus_sum = '0;
     budget_sum  = '0;
+    served_sum  = SumW'(u_dut.strict_remain_q);
     for (int unsigned p = 0; p < NumPart; p++) begin
-      floor_sum   = floor_sum + (PwrW + 2)'(u_dut.floor_q[p]);
-      surplus_sum = surplus_sum + (PwrW + 2)'(u_dut.surplus_q[p]);
-      budget_sum  = budget_sum + (PwrW + 2)'(u_dut.budget_q[p]);
-    end
-  end
-
-  // Name the search pipeline, written for two partitions
-  localparam logic [2:0] SearchIdle = 3'd0;
-  localparam logic [2:0] SearchDone = 3'd4;
-  localparam logic [2:0] CoreGrant = 3'd4;
-  localparam logic [1:0] DomGrant = 2'd2;
-
-  logic            issuing;
-  logic            issue_idx;
-  logic [     4:1] stage_valid;
-  logic [     4:1] stage_idx;
-  logic [     4:1] stage_last;
-  logic            granted_first;
-  logic            granted_second;
-  logic [PwrW+1:0] grant_sum;
-
-  assign issuing = u_dut.u_search.issuing_q;
-  assign issue_idx = 1'(u_dut.u_search.issue_idx_q);
-  assign stage_valid = {
-    u_dut.u_search.s4_valid_q,
-    u_dut.u_search.s3_valid_q,
-    u_dut.u_search.s2_valid_q,
-    u_dut.u_search.s1_valid_q
-  };
-  assign stage_idx = {
-    1'(u_dut.u_search.s4_idx_q),
-    1'(u_dut.u_search.s3_idx_q),
-    1'(u_dut.u_search.s2_idx_q),
-    1'(u_dut.u_search.s1_idx_q)
-  };
-  assign stage_last = {
-    u_dut.u_search.s4_last_q,
-    u_dut.u_search.s3_last_q,
-    u_dut.u_search.s2_last_q,
-    u_dut.u_search.s1_last_q
-  };
-
-  // Count a partition as granted once it has left the pipeline
-  assign granted_first = !issuing && ((stage_valid & ~stage_idx) == '0);
-  assign granted_second = !issuing && (stage_valid == '0);
-
-  always_comb begin
-    grant_sum = (PwrW + 2)'(u_dut.u_search.remain_q);
-    if (granted_first) grant_sum = grant_sum + (PwrW + 2)'(u_dut.u_search.grant_q[0]);
-    if (granted_second) grant_sum = grant_sum + (PwrW + 2)'(u_dut.u_search.grant_q[1]);
-  end
-
-  always_comb begin
-    if (rst_ni && !first_q) begin
-      i_stage_last : assert ((stage_valid & (stage_last ^ stage_idx)) == '0);
-      if (search_phase == SearchIdle || search_phase == SearchDone) begin
-        i_search_empty : assert (!issuing && stage_valid == '0 && !u_dut.u_search.acc_last_q);
-      end
-      if (u_dut.u_search.acc_last_q) begin
-        i_sweep_end_empty : assert (!issuing && stage_valid == '0);
-      end
-      if (issuing) begin
-        i_issue_order :
-        assert (issue_idx ? (stage_valid == 4'b0001 && stage_idx[1] == 1'b0) : stage_valid == '0);
-      end else begin
-        if (stage_valid[1]) begin
-          i_pair_1 : assert (stage_idx[1] && stage_valid[4:2] == 3'b001 && !stage_idx[2]);
-        end
-        if (stage_valid[2:1] == 2'b10) begin
-          i_pair_2 : assert (stage_idx[2] && stage_valid[4:3] == 2'b01 && !stage_idx[3]);
-        end
-        if (stage_valid[3:1] == 3'b100) begin
-          i_pair_3 : assert (stage_idx[3] && stage_valid[4] && !stage_idx[4]);
-        end
-        if (stage_valid == 4'b1000) begin
-          i_pair_4 : assert (stage_idx[4]);
-        end
-      end
-      if (search_phase == SearchGrant || search_phase == SearchDone) begin
-        i_grant_kept : assert (grant_sum == (PwrW + 2)'(u_dut.eng_budget_q));
-      end
-      if (3'(u_dut.u_core.state_q) != CoreGrant) begin
-        i_core_empty :
-        assert (!u_dut.u_core.a1_valid_q && !u_dut.u_core.a2_valid_q && !u_dut.u_core.a3_valid_q &&
-                !u_dut.u_core.a4_valid_q && !u_dut.u_core.a5_valid_q && !u_dut.u_core.a6_valid_q);
-      end
-      if (2'(u_dut.u_dom.state_q) != DomGrant) begin
-        i_dom_empty :
-        assert (!u_dut.u_dom.b1_valid_q && !u_dut.u_dom.b2_valid_q && !u_dut.u_dom.b3_valid_q);
+      served[p] = (2'(u_dut.order_pos_q[p]) < u_dut.strict_step_q) &&
+          !(u_dut.strict_issue_valid_q && u_dut.strict_part_q == PartW'(p));
+      floor_sum = floor_sum + SumW'(u_dut.floor_q[p]);
+      surplus_sum = surplus_sum + SumW'(u_dut.surplus_q[p]);
+      budget_sum = budget_sum + SumW'(u_dut.budget_q[p]);
+      if (served[p]) begin
+        served_sum = served_sum + SumW'(u_dut.surplus_q[p]);
       end
     end
   end
 
+  // Relate the phase results to the recorded limit. These invariants are
+  // proved like the assertions above and make the whole set inductive.
   always_comb begin
     if (rst_ni && !first_q) begin
-      i_busy : assert (busy == (phase != '0));
-      if (3'(u_dut.u_core.state_q) != '0) begin
+      i_busy : assert (busy == (phase != StIdle));
+      i_phase_range : assert (phase <= StDomain);
+      if (done) begin
+        i_done_idle : assert (phase == StIdle && ran_q);
+      end
+      if (search_run_q) begin
+        i_search_phase : assert (phase == StFloor || phase == StSurplus);
+      end
+      if (u_dut.eng_start_q) begin
+        i_search_start : assert (phase == StFloor || phase == StSurplus);
+      end
+      if (phase == StFloor || phase == StSurplus) begin
+        i_search_running : assert (search_run_q || u_dut.eng_start_q);
+      end
+      if (core_run_q) begin
         i_core_phase : assert (phase == StCore);
       end
-      if (2'(u_dut.u_dom.state_q) != '0) begin
+      if (u_dut.core_start_q) begin
+        i_core_start : assert (phase == StCore);
+      end
+      if (phase == StCore) begin
+        i_core_running : assert (core_run_q || u_dut.core_start_q);
+      end
+      if (dom_run_q) begin
         i_dom_phase : assert (phase == StDomain);
       end
-      if (phase != '0 && phase != StSetupLimit) begin
+      if (phase == StDomain) begin
+        i_dom_running : assert (dom_run_q);
+      end
+      if (phase != StIdle && phase != StSetupLimit) begin
+        i_ran : assert (ran_q);
         i_member : assert (&member_ok);
       end
-      if (phase != '0 && phase != StSetupLimit) begin
-        i_ran : assert (ran_q);
-      end
+      i_start : assert (start_q == (phase == StSetupLimit));
+      i_plat : assert (plat_q == u_dut.plat_limit_q);
       if (ran_q) begin
         i_limit : assert (limit_q == u_dut.limit_q && cap_q == u_dut.dom_cap_q[0]);
       end
+    end
+  end
+
+  // Carry the claims from the setup steps to the floor search
+  for (genvar p = 0; p < NumPart; p++) begin : g_claim
+    always_comb begin
+      if (rst_ni && !first_q) begin
+        if (phase >= StSetupMin || published) begin
+          i_demand : assert (u_dut.demand_q[p] == demand[p]);
+        end
+        if (phase >= StSetupClaim || published) begin
+          i_dmin :
+          assert (u_dut.dmin_g_q[p] == ((demand[p] < part_i[p].guarantee) ? demand[p] :
+                                        part_i[p].guarantee));
+        end
+        if (phase >= StSetupWeight || published) begin
+          i_floor_claim : assert (u_dut.floor_claim_q[p] == claim[p]);
+        end
+        if (phase >= StSurplusSetup || published) begin
+          if (claims_fit) begin
+            i_floor_fit : assert (u_dut.floor_q[p] == claim[p]);
+          end
+        end
+        if (phase >= StCore || published) begin
+          i_budget_parts :
+          assert (SumW'(u_dut.budget_q[p]) == SumW'(u_dut.floor_q[p]) + SumW'(u_dut.surplus_q[p]));
+        end
+      end
+    end
+  end
+
+  // Carry the sums through the partition phases
+  always_comb begin
+    if (rst_ni && !first_q) begin
       if (phase == StFloor) begin
-        i_floor_budget : assert (u_dut.eng_budget_q == u_dut.limit_q);
+        i_floor_operands :
+        assert (u_dut.eng_budget_q == u_dut.limit_q && u_dut.eng_claim_q == u_dut.floor_claim_q);
       end
       if (phase == StSurplus) begin
         i_surplus_budget : assert (u_dut.eng_budget_q == u_dut.floor_remain_q);
       end
-      if (search_phase >= SearchCheck && search_phase < SearchGrant) begin
-        i_search_remain : assert (u_dut.u_search.remain_q == u_dut.eng_budget_q);
-      end
-      if (search_phase != '0) begin
-        i_search_phase : assert (phase == StFloor || phase == StSurplus);
-      end
       if (phase != StStrict) begin
         i_strict_quiet : assert (!u_dut.strict_issue_valid_q);
       end
+      if (phase == StStrict) begin
+        i_strict_step : assert (u_dut.strict_step_q <= 2'(NumPart));
+        i_strict_order : assert (u_dut.order_pos_q[0] != u_dut.order_pos_q[1]);
+        i_strict_sum : assert (served_sum == SumW'(u_dut.floor_remain_q));
+      end
+      if (u_dut.strict_issue_valid_q) begin
+        i_strict_issue :
+        assert (u_dut.strict_step_q != '0 &&
+                2'(u_dut.order_pos_q[u_dut.strict_part_q]) == u_dut.strict_step_q - 2'd1);
+      end
       if (phase >= StSurplusSetup && phase <= StSum) begin
-        i_floor_sum :
-        assert (floor_sum + (PwrW + 2)'(u_dut.floor_remain_q) <= (PwrW + 2)'(u_dut.limit_q));
+        i_floor_sum : assert (floor_sum + SumW'(u_dut.floor_remain_q) == SumW'(u_dut.limit_q));
       end
       if (phase == StSum) begin
-        i_sum : assert (floor_sum + surplus_sum <= (PwrW + 2)'(u_dut.limit_q));
+        i_surplus_sum : assert (surplus_sum <= SumW'(u_dut.floor_remain_q));
       end
-      if (phase == StCore || phase == StDomain) begin
-        i_budget_sum : assert (budget_sum <= (PwrW + 2)'(u_dut.limit_q));
+      if (phase >= StCore || published) begin
+        i_budget_sum : assert (budget_sum <= SumW'(u_dut.limit_q));
+        i_floor_kept : assert (floor_sum + SumW'(u_dut.floor_remain_q) == SumW'(u_dut.limit_q));
+        i_surplus_kept : assert (surplus_sum <= SumW'(u_dut.floor_remain_q));
+      end
+      if (phase == StDomain || published) begin
+        i_core_ok : assert (!core_stray);
+      end
+      if (published) begin
+        i_published : assert (part_budget == u_dut.budget_q);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPart; p++) begin : g_core_ok
+    always_comb begin
+      if (rst_ni && !first_q && (phase == StDomain || published)) begin
+        i_core_total : assert (core_total[p] <= SumW'(u_dut.budget_q[p]));
       end
     end
   end

@@ -11,10 +11,14 @@ out=$(cd "$out" && pwd)
 
 # Proof file and task, longest first so that the parallel runs finish together
 runs=(
-  "kpc_alloc prove"
   "kpc_dvfs_seq prove2"
+  "kpc_alloc prove"
   "kpc_dvfs_seq prove"
+  "kpc_alloc_core prove"
   "kpc_alloc_dom prove"
+  "kpc_alloc_search prove"
+  "kpc_alloc cover"
+  "kpc_alloc_search cover"
   "kpc_dvfs_seq cover"
   "kpc_droop_resp level"
   "kpc_droop_resp action"
@@ -22,22 +26,24 @@ runs=(
   "kpc_alloc_dom cover"
 )
 
-# Run one task and leave its result and run time in a file
+# Run one task and leave its result, wall time and CPU time in a file
 run_one() {
   local proof=$1 task=$2
   local dir=$out/${proof}_${task}
-  local start result took
+  local start result took cpu
   start=$(date +%s)
   echo "formal: start $proof $task"
-  timeout "$limit" sby -f -d "$dir" "$here/$proof.sby" "$task" >"$out/${proof}_${task}.log" 2>&1
+  python3 "$here/cpu_time.py" "$out/${proof}_${task}.cpu" \
+    timeout "$limit" sby -f -d "$dir" "$here/$proof.sby" "$task" >"$out/${proof}_${task}.log" 2>&1
   local code=$?
   took=$(($(date +%s) - start))
+  cpu=$(awk 'NF == 1 { printf "%d", $1 + 0.5 }' "$out/${proof}_${task}.cpu" 2>/dev/null)
   result=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo ERROR)
   if [ $code -eq 124 ]; then
     result=TIMEOUT
   fi
-  echo "$result $took" >"$out/${proof}_${task}.result"
-  echo "formal: $proof $task $result in ${took}s"
+  echo "$result $took ${cpu:-?}" >"$out/${proof}_${task}.result"
+  echo "formal: $proof $task $result in ${took}s, ${cpu:-?}s CPU"
 }
 
 cd "$here" || exit 1
@@ -58,8 +64,8 @@ status=0
 echo "formal: summary"
 for entry in "${runs[@]}"; do
   read -r proof task <<<"$entry"
-  read -r result took <"$out/${proof}_${task}.result" 2>/dev/null || { result=ERROR; took=0; }
-  printf '  %-16s %-8s %-8s %5ss\n' "$proof" "$task" "$result" "$took"
+  read -r result took cpu <"$out/${proof}_${task}.result" 2>/dev/null || { result=ERROR; took=0; cpu=0; }
+  printf '  %-18s %-8s %-8s %5ss %5ss CPU\n' "$proof" "$task" "$result" "$took" "$cpu"
   if [ "$result" != "PASS" ]; then
     status=1
     grep -h "failed assertion\|unreached cover" "$out/${proof}_${task}.log" | sed 's/^/    /' | head -n 3

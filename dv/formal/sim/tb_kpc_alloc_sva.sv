@@ -7,6 +7,7 @@ module tb_kpc_alloc_sva;
   localparam int unsigned NumCore = 2;
   localparam int unsigned NumAllocs = 300;
   localparam int unsigned BoundCycles = 2000;
+  localparam logic [3:0] StDomain = 4'd11;
 
   localparam kpc_cfg_t Cfg = '{
       NumCores: NumCore,
@@ -34,6 +35,8 @@ module tb_kpc_alloc_sva;
   logic                     avg_valid = 1'b0;
   pwr_core_t  [NumCore-1:0] core_avg = '0;
   pwr_t       [        0:0] dom_cap = '0;
+  pwr_t       [        0:0] dom_sust_pwr = '0;
+  pwr_core_t  [NumCore-1:0] core_leak = '0;
   logic                     busy;
   logic                     done;
   pwr_t       [NumPart-1:0] part_budget;
@@ -57,6 +60,8 @@ module tb_kpc_alloc_sva;
       .avg_valid_i     (avg_valid),
       .core_avg_i      (core_avg),
       .dom_cap_i       (dom_cap),
+      .dom_sust_pwr_i  (dom_sust_pwr),
+      .core_leak_i     (core_leak),
       .busy_o          (busy),
       .done_o          (done),
       .part_budget_o   (part_budget),
@@ -86,6 +91,29 @@ module tb_kpc_alloc_sva;
       end
     end
   end
+
+  // Form the floor claims of the specification
+  pwr_t [NumPart-1:0] claim;
+  logic [PwrW+1:0] claim_sum;
+  logic claims_fit;
+
+  always_comb begin
+    claim_sum = '0;
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      logic has_core;
+      pwr_t demand;
+      has_core = 1'b0;
+      for (int unsigned c = 0; c < NumCore; c++) begin
+        if (int'(core_map[c]) == int'(p)) has_core = 1'b1;
+      end
+      demand   = (int'(p) < int'(glob.parts_in_use) && has_core) ? part[p].demand : '0;
+      claim[p] = (demand < part[p].guarantee) ? demand : part[p].guarantee;
+      if (glob.policy == PolicyHardCap && part[p].cap < claim[p]) claim[p] = part[p].cap;
+      claim_sum = claim_sum + (PwrW + 2)'(claim[p]);
+    end
+  end
+
+  assign claims_fit = claim_sum <= (PwrW + 2)'(limit_q);
 
   // Sum the published budgets
   logic [PwrW+1:0] socket_sum;
@@ -128,11 +156,84 @@ module tb_kpc_alloc_sva;
     a_part_sum :
     assert property (@(posedge clk) disable iff (!rst_n)
         done |-> part_sum[p] <= (PwrW + 2)'(part_budget[p]));
+
+    a_guarantee :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done && claims_fit |-> part_budget[p] >= claim[p]);
   end
+
+  // Stage contracts, the same as the stage proofs
+  logic [PwrW+1:0] eng_claim_sum;
+  logic [PwrW+1:0] eng_grant_sum;
+  logic [NumPart-1:0][PwrW+1:0] core_total;
+  logic core_stray;
+  logic [PwrW+1:0] dom_out_sum;
+  logic [NumCore-1:0] dom_core_ok;
+
+  always_comb begin
+    eng_claim_sum = '0;
+    eng_grant_sum = (PwrW + 2)'(u_dut.eng_remain);
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      eng_claim_sum = eng_claim_sum + (PwrW + 2)'(u_dut.eng_claim_q[p]);
+      eng_grant_sum = eng_grant_sum + (PwrW + 2)'(u_dut.eng_grant[p]);
+    end
+    core_total  = '0;
+    core_stray  = 1'b0;
+    dom_out_sum = '0;
+    for (int unsigned c = 0; c < NumCore; c++) begin
+      if (u_dut.member_q[c]) begin
+        core_total[1'(core_map[c])] = core_total[1'(core_map[c])] +
+            (PwrW + 2)'(u_dut.core_guar[c]) + (PwrW + 2)'(u_dut.core_surplus[c]);
+      end else if (u_dut.core_guar[c] != '0 || u_dut.core_surplus[c] != '0) begin
+        core_stray = 1'b1;
+      end
+      dom_out_sum = dom_out_sum + (PwrW + 2)'(u_dut.dom_budget[c]);
+      dom_core_ok[c] = 17'(u_dut.dom_budget[c]) <=
+          17'(u_dut.core_guar[c]) + 17'(u_dut.core_surplus[c]);
+    end
+  end
+
+  a_search_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.eng_done |-> eng_grant_sum == (PwrW + 2)'(u_dut.eng_budget_q));
+
+  a_search_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.eng_done |-> u_dut.eng_fit == (eng_claim_sum <= (PwrW + 2)'(u_dut.eng_budget_q)));
+
+  a_search_fit_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.eng_done && u_dut.eng_fit |-> u_dut.eng_grant == u_dut.eng_claim_q);
+
+  a_core_unmapped_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.core_done |-> !core_stray);
+
+  for (genvar p = 0; p < NumPart; p++) begin : g_core_part
+    a_core_part_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.core_done |-> core_total[p] <= (PwrW + 2)'(u_dut.budget_q[p]));
+  end
+
+  a_core_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(u_dut.state_q) == StDomain |=> $stable(
+      u_dut.core_guar
+  ) && $stable(
+      u_dut.core_surplus
+  ));
+
+  a_dom_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.dom_done |-> dom_out_sum <= (PwrW + 2)'(u_dut.dom_cap_q[0]));
+
+  a_dom_core_total :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.dom_done |-> &dom_core_ok);
 
   // Count property hits and failures
   int unsigned errors = 0;
   int unsigned dones = 0;
+  int unsigned fits = 0;
+  int unsigned oversubs = 0;
+  int unsigned strays = 0;
   int unsigned longest = 0;
   int unsigned run_cycles = 0;
 
@@ -146,6 +247,12 @@ module tb_kpc_alloc_sva;
       if (socket_sum > (PwrW + 2)'(limit_q) || dom_sum > (PwrW + 2)'(cap_q) || stray) errors++;
       for (int unsigned p = 0; p < NumPart; p++) begin
         if (part_sum[p] > (PwrW + 2)'(part_budget[p])) errors++;
+        if (claims_fit && part_budget[p] < claim[p]) errors++;
+      end
+      if (claims_fit && claim_sum != '0) fits++;
+      if (!claims_fit) oversubs++;
+      for (int unsigned c = 0; c < NumCore; c++) begin
+        if (int'(core_map[c]) >= NumPart && int'(core_map[c]) < int'(glob.parts_in_use)) strays++;
       end
     end
     run_cycles = start_q ? 1 : run_cycles + 1;
@@ -171,7 +278,12 @@ module tb_kpc_alloc_sva;
     tick.period <= 1'b0;
     glob.cap_en <= ($urandom_range(9) != 0);
     glob.policy <= policy_e'($urandom_range(3));
-    glob.parts_in_use <= 4'($urandom_range(3));
+    // Put partitions that do not exist in use now and then
+    if ($urandom_range(3) == 0) begin
+      glob.parts_in_use <= 4'($urandom_range(8, 3));
+    end else begin
+      glob.parts_in_use <= 4'($urandom_range(2));
+    end
     glob.socket_limit <= draw_pwr(40000);
     glob.headroom <= 8'($urandom);
     for (int unsigned p = 0; p < NumPart; p++) begin
@@ -182,10 +294,16 @@ module tb_kpc_alloc_sva;
       part[p].rank <= part_idx_t'($urandom_range(2));
     end
     for (int unsigned c = 0; c < NumCore; c++) begin
-      // Map only to partitions that exist, as a 3-bit map always does at full size
-      core_map[c] <= part_idx_t'($urandom_range(NumPart - 1));
+      // Name a partition that does not exist now and then
+      if ($urandom_range(3) == 0) begin
+        core_map[c] <= part_idx_t'($urandom_range(7, NumPart));
+      end else begin
+        core_map[c] <= part_idx_t'($urandom_range(NumPart - 1));
+      end
+      core_leak[c] <= pwr_core_t'($urandom);
     end
     dom_cap[0] <= draw_pwr(30000);
+    dom_sust_pwr[0] <= draw_pwr(30000);
   endtask
 
   initial begin
@@ -234,7 +352,11 @@ module tb_kpc_alloc_sva;
     end
 
     repeat (5) @(posedge clk);
-    if (errors != 0 || dones < NumAllocs / 2) begin
+    $display(
+        "%0d publications with fitting guarantees, %0d oversubscribed, %0d cores on missing partitions",
+        fits, oversubs, strays);
+    if (errors != 0 || dones < NumAllocs / 2 || fits < NumAllocs / 20 || oversubs < NumAllocs / 20 ||
+        strays == 0) begin
       $display("conservation errors %0d, publications %0d", errors, dones);
       $display("TEST FAILED");
       $fatal(1);

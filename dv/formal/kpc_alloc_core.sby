@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 130
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang kpc_pkg.sv kpc_alloc_core.sv kpc_alloc_core_fv.sv --top kpc_alloc_core_fv
+prep -top kpc_alloc_core_fv
+# Free every product: the budgets must hold whatever the share multiplier returns
+cutpoint t:$mul
+opt_clean
+
+[files]
+../../rtl/kpc_pkg.sv
+../../rtl/kpc_alloc_core.sv
+kpc_alloc_core_fv.sv

@@ -1,0 +1,254 @@
+// Partition search stage proof harness
+
+module kpc_alloc_search_fv
+  import kpc_pkg::*;
+#(
+    parameter int unsigned NumPart = 2
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     clear_i,
+    input logic                     start_i,
+    input pwr_t                     budget_i,
+    input logic [        4:0]       shift_i,
+    input pwr_t [NumPart-1:0]       claim_i,
+    input logic [NumPart-1:0][15:0] weight_i
+);
+
+  localparam kpc_cfg_t Cfg = '{
+      NumCores: 2,
+      NumDomains: 1,
+      CoresPerDomain: 2,
+      NumParts: NumPart,
+      NumEvents: 16,
+      NumTaps: 63,
+      NumSensors: 1,
+      BootRatio: 20,
+      WindowCycles: 400,
+      PeriodWindows: 100,
+      BucketWindows: 1000,
+      DispatchReset: 15,
+      RingDepth: 64
+  };
+  localparam int unsigned SumW = PwrW + 2;
+
+  logic               done;
+  logic               fit;
+  pwr_t [NumPart-1:0] grant;
+  pwr_t               remain;
+
+  kpc_alloc_search #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .start_i (start_i),
+      .budget_i(budget_i),
+      .shift_i (shift_i),
+      .claim_i (claim_i),
+      .weight_i(weight_i),
+      .done_o  (done),
+      .fit_o   (fit),
+      .grant_o (grant),
+      .remain_o(remain)
+  );
+
+  // Track a running search, from start to done or clear
+  logic                     first_q = 1'b1;
+  logic                     running_q;
+  pwr_t                     budget_q;
+  logic [        4:0]       shift_q;
+  pwr_t [NumPart-1:0]       claim_q;
+  logic [NumPart-1:0][15:0] weight_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q  <= 1'b0;
+    budget_q <= budget_i;
+    shift_q  <= shift_i;
+    claim_q  <= claim_i;
+    weight_q <= weight_i;
+    if (!rst_ni || clear_i || done) begin
+      running_q <= 1'b0;
+    end else if (start_i) begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // Start only when idle and hold the operands while running
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+    if (running_q) begin
+      assume (!start_i);
+      assume (budget_i == budget_q && shift_i == shift_q);
+      assume (claim_i == claim_q && weight_i == weight_q);
+    end
+    if (start_i) begin
+      assume (!clear_i);
+    end
+    if (start_i || running_q) begin
+      assume (shift_i <= 5'd24);
+    end
+  end
+
+  // Sum the claims and the grants
+  logic [SumW-1:0] claim_sum;
+  logic [SumW-1:0] grant_sum_out;
+  logic            claims_fit;
+
+  always_comb begin
+    claim_sum     = '0;
+    grant_sum_out = SumW'(remain);
+    for (int unsigned p = 0; p < NumPart; p++) begin
+      claim_sum     = claim_sum + SumW'(claim_i[p]);
+      grant_sum_out = grant_sum_out + SumW'(grant[p]);
+    end
+  end
+
+  assign claims_fit = claim_sum <= SumW'(budget_i);
+
+  // Check the stage contract at done
+  always_comb begin
+    if (rst_ni && done) begin
+      a_done_running : assert (running_q);
+      a_grant_sum : assert (grant_sum_out == SumW'(budget_i));
+      a_fit_flag : assert (fit == claims_fit);
+    end
+  end
+
+  for (genvar p = 0; p < NumPart; p++) begin : g_part
+    always_comb begin
+      if (rst_ni && done && claims_fit) begin
+        a_fit_grant : assert (grant[p] == claim_i[p]);
+      end
+    end
+  end
+
+  // Name the pipeline, written for two partitions
+  localparam logic [2:0] StIdle = 3'd0;
+  localparam logic [2:0] StCheck = 3'd1;
+  localparam logic [2:0] StSearch = 3'd2;
+  localparam logic [2:0] StGrant = 3'd3;
+  localparam logic [2:0] StDone = 3'd4;
+
+  logic            issuing;
+  logic            issue_idx;
+  logic [     4:1] stage_valid;
+  logic [     4:1] stage_idx;
+  logic [     4:1] stage_last;
+  logic            granted_first;
+  logic            granted_second;
+  logic [SumW-1:0] grant_sum;
+  logic [     2:0] state;
+
+  assign state = 3'(u_dut.state_q);
+  assign issuing = u_dut.issuing_q;
+  assign issue_idx = 1'(u_dut.issue_idx_q);
+  assign stage_valid = {u_dut.s4_valid_q, u_dut.s3_valid_q, u_dut.s2_valid_q, u_dut.s1_valid_q};
+  assign stage_idx = {
+    1'(u_dut.s4_idx_q), 1'(u_dut.s3_idx_q), 1'(u_dut.s2_idx_q), 1'(u_dut.s1_idx_q)
+  };
+  assign stage_last = {u_dut.s4_last_q, u_dut.s3_last_q, u_dut.s2_last_q, u_dut.s1_last_q};
+
+  // Count a partition as granted once it has left the pipeline
+  assign granted_first = !issuing && ((stage_valid & ~stage_idx) == '0);
+  assign granted_second = !issuing && (stage_valid == '0);
+
+  always_comb begin
+    grant_sum = SumW'(u_dut.remain_q);
+    if (granted_first) grant_sum = grant_sum + SumW'(u_dut.grant_q[0]);
+    if (granted_second) grant_sum = grant_sum + SumW'(u_dut.grant_q[1]);
+  end
+
+  // Relate the pipeline to the operands. These invariants are proved like
+  // the contract and make it inductive over the long bisection.
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      i_running : assert ((state != StIdle) == running_q);
+      i_stage_last : assert ((stage_valid & (stage_last ^ stage_idx)) == '0);
+      if (state == StIdle || state == StDone) begin
+        i_empty : assert (!issuing && stage_valid == '0 && !u_dut.acc_last_q);
+      end
+      if (u_dut.acc_last_q) begin
+        i_sweep_end_empty : assert (!issuing && stage_valid == '0);
+      end
+      if (issuing) begin
+        i_issue_order :
+        assert (issue_idx ? (stage_valid == 4'b0001 && stage_idx[1] == 1'b0) : stage_valid == '0);
+      end else begin
+        if (stage_valid[1]) begin
+          i_pair_1 : assert (stage_idx[1] && stage_valid[4:2] == 3'b001 && !stage_idx[2]);
+        end
+        if (stage_valid[2:1] == 2'b10) begin
+          i_pair_2 : assert (stage_idx[2] && stage_valid[4:3] == 2'b01 && !stage_idx[3]);
+        end
+        if (stage_valid[3:1] == 3'b100) begin
+          i_pair_3 : assert (stage_idx[3] && stage_valid[4] && !stage_idx[4]);
+        end
+        if (stage_valid == 4'b1000) begin
+          i_pair_4 : assert (stage_idx[4]);
+        end
+      end
+      if (state == StCheck || state == StSearch) begin
+        i_remain : assert (u_dut.remain_q == budget_i);
+      end
+      if (state == StGrant || state == StDone) begin
+        i_grant_kept : assert (grant_sum == SumW'(budget_i));
+      end
+    end
+  end
+
+  // Carry the claim check through the pipeline
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      if (u_dut.s1_valid_q) begin
+        i_s1_claim : assert (u_dut.s1_claim_q == claim_i[stage_idx[1]]);
+      end
+      if (u_dut.s2_valid_q) begin
+        i_s2_claim : assert (u_dut.s2_claim_q == claim_i[stage_idx[2]]);
+      end
+      if (u_dut.s3_valid_q) begin
+        i_s3_claim : assert (u_dut.s3_claim_q == claim_i[stage_idx[3]]);
+      end
+      if (u_dut.s4_valid_q && u_dut.unbounded_q) begin
+        i_s4_claim : assert (u_dut.s4_value_q == claim_i[stage_idx[4]]);
+      end
+      if (state == StCheck) begin
+        i_check_unbounded : assert (u_dut.unbounded_q);
+      end
+      if (state == StSearch) begin
+        i_search_bounded : assert (!u_dut.unbounded_q && !fit);
+      end
+      if (state == StCheck && u_dut.s4_valid_q && stage_idx[4]) begin
+        i_acc_first : assert (SumW'(u_dut.acc_q) == SumW'(claim_i[0]));
+      end
+      if (state == StCheck && u_dut.acc_last_q) begin
+        i_acc_full : assert (SumW'(u_dut.acc_q) == claim_sum);
+      end
+      if (state == StSearch || state == StGrant || state == StDone) begin
+        i_fit : assert (fit == claims_fit);
+      end
+      if (state == StGrant || state == StDone) begin
+        i_fit_unbounded : assert (u_dut.unbounded_q == fit);
+      end
+      if ((state == StGrant || state == StDone) && fit && granted_first) begin
+        i_fit_first : assert (u_dut.grant_q[0] == claim_i[0]);
+      end
+      if ((state == StGrant || state == StDone) && fit && granted_second) begin
+        i_fit_second : assert (u_dut.grant_q[1] == claim_i[1]);
+      end
+    end
+  end
+
+  // Reach a fitting grant and a bisection step. A full bisection takes
+  // 26 sweeps, beyond the cover depth.
+  always_comb begin
+    if (rst_ni) begin
+      c_done_fit : cover (done && fit && claim_sum != '0);
+      c_bisect : cover (state == StSearch && u_dut.acc_last_q && !u_dut.unbounded_q);
+    end
+  end
+
+endmodule
