@@ -313,7 +313,7 @@ Harnesses
 ~~~~~~~~~
 
 ``kpc_alloc_fv`` runs ``kpc_alloc`` with its claim unit and the stage stubs
-of ``kpc_alloc_stubs.sv``, which ``cutpoint -blackbox`` turns into free
+of ``kpc_alloc_*_stub.sv``, which ``cutpoint -blackbox`` turns into free
 outputs. The register fields it reads, the partition registers, the core
 map, the platform limit, the averages, the domain cap, ``core_leak_i`` and
 ``dom_sust_pwr_i`` are free, with these constraints:

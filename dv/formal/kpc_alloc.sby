@@ -12,7 +12,7 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang kpc_pkg.sv kpc_alloc_stubs.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+read_slang kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
 prep -top kpc_alloc_fv
 # Replace the search, core and domain stages by their contracts
 cutpoint -blackbox
@@ -24,5 +24,7 @@ opt_clean
 ../../rtl/kpc_pkg.sv
 ../../rtl/kpc_alloc_claim.sv
 ../../rtl/kpc_alloc.sv
-kpc_alloc_stubs.sv
+kpc_alloc_search_stub.sv
+kpc_alloc_core_stub.sv
+kpc_alloc_dom_stub.sv
 kpc_alloc_fv.sv
