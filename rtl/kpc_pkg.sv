@@ -342,4 +342,12 @@ package kpc_pkg;
   typedef logic [EngWeightW-1:0] eng_weight_t;
   typedef logic [MulW-1:0] mul_prod_t;
 
+  // PI and thermal
+  localparam int unsigned PiOutW = 17;  // Q1.16, 0 to 1.0
+  localparam int unsigned PiTermW = 19;  // saturated proportional and integral terms
+  localparam int unsigned PiLoopW = 20;  // signed sums of a term and the integrator
+  localparam int unsigned ProchotFilterLen = 4;  // samples that must agree
+  typedef logic [PiOutW-1:0] pi_out_t;
+  typedef logic signed [PiLoopW-1:0] pi_loop_t;
+
 endpackage
