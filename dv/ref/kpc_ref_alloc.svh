@@ -20,6 +20,8 @@ class kpc_ref_alloc_in;
   longint      core_avg        [  MaxCores];
   int unsigned headroom                      = 0;
   longint      dom_cap         [MaxDomains];
+  longint      core_leak       [  MaxCores];
+  longint      dom_sust_pwr    [MaxDomains];
 
   function new();
     foreach (demand[p]) begin
@@ -32,6 +34,8 @@ class kpc_ref_alloc_in;
     foreach (core_map[c]) core_map[c] = 0;
     foreach (core_avg[c]) core_avg[c] = 0;
     foreach (dom_cap[d]) dom_cap[d] = 64'hFFFFFF;
+    foreach (core_leak[c]) core_leak[c] = 0;
+    foreach (dom_sust_pwr[d]) dom_sust_pwr[d] = 64'hFFFFFF;
   endfunction
 
   function kpc_ref_alloc_in copy();
@@ -53,6 +57,8 @@ class kpc_ref_alloc_in;
     n.core_avg = core_avg;
     n.headroom = headroom;
     n.dom_cap = dom_cap;
+    n.core_leak = core_leak;
+    n.dom_sust_pwr = dom_sust_pwr;
     return n;
   endfunction
 
@@ -80,14 +86,21 @@ class kpc_ref_alloc_in;
       )
     };
     for (int c = 0; c < int'(num_cores); c++)
-    s = {s, $sformatf("  core %0d map %0d avg %0d\n", c, core_map[c], core_avg[c])};
-    for (int d = 0; d < int'(num_domains); d++) s = {s, $sformatf("  dom %0d cap %0d\n", d, dom_cap[d])};
+    s = {s, $sformatf("  core %0d map %0d avg %0d leak %0d\n", c, core_map[c], core_avg[c], core_leak[c])};
+    for (int d = 0; d < int'(num_domains); d++)
+    s = {s, $sformatf("  dom %0d cap %0d sustained %0d\n", d, dom_cap[d], dom_sust_pwr[d])};
     return s;
   endfunction
 endclass
 
 class kpc_ref_alloc;
   kpc_ref_alloc_in in;
+
+  // Rules of the design review. reserve_leak reserves each partition's leakage above
+  // its floor and the power of cores outside the partitions in use before the surplus;
+  // keep_guarantee keeps a domain's guaranteed parts up to its sustained-limit power.
+  bit              reserve_leak   = 1'b0;
+  bit              keep_guarantee = 1'b0;
 
   // Results
   real             limit;
@@ -105,6 +118,9 @@ class kpc_ref_alloc;
   bit              socket_oversub;
   bit              dom_oversub    [MaxDomains];
   bit              map_error;
+  real             leak_reserve   [  MaxParts];
+  real             unused_reserve;
+  real             dom_cap_eff    [MaxDomains];
 
   // Weighted water level: a[i] = min(x[i], w[i] * theta), largest theta with sum a <= budget
   static function void water_fill(input real x[], input real w[], input real budget, output real a[]);
@@ -140,6 +156,54 @@ class kpc_ref_alloc;
         for (int j = k; j < order.size(); j++) a[order[j]] = w[order[j]] * rem / wsum;
         break;
       end
+    end
+  endfunction
+
+  // Weighted level with lower bounds: a[i] = max(lo[i], min(x[i], w[i] * theta)), largest
+  // theta with sum a <= budget; the bounds are scaled down together when they alone exceed it
+  static function void water_fill_lo(input real x[], input real w[], input real lo[], input real budget,
+                                     output real a[]);
+    int n = x.size();
+    real sum_lo = 0.0;
+    real sum_top = 0.0;
+    real top[];
+    real th_lo = 0.0;
+    real th_hi = 1.0;
+    a = new[n];
+    top = new[n];
+    foreach (x[i]) begin
+      top[i] = (w[i] > 0.0 && x[i] > lo[i]) ? x[i] : lo[i];
+      sum_lo += lo[i];
+      sum_top += top[i];
+    end
+    if (sum_lo >= budget) begin
+      foreach (a[i]) a[i] = (sum_lo > 0.0 && budget > 0.0) ? lo[i] * budget / sum_lo : 0.0;
+      return;
+    end
+    if (sum_top <= budget) begin
+      foreach (a[i]) a[i] = top[i];
+      return;
+    end
+
+    // Bisect the level
+    foreach (x[i]) if (w[i] > 0.0 && top[i] / w[i] > th_hi) th_hi = top[i] / w[i];
+    for (int k = 0; k < 200; k++) begin
+      real th = 0.5 * (th_lo + th_hi);
+      real sum = 0.0;
+      foreach (x[i]) begin
+        real v = (w[i] > 0.0) ? w[i] * th : 0.0;
+        if (v > top[i]) v = top[i];
+        if (v < lo[i]) v = lo[i];
+        sum += v;
+      end
+      if (sum <= budget) th_lo = th;
+      else th_hi = th;
+    end
+    foreach (x[i]) begin
+      real v = (w[i] > 0.0) ? w[i] * th_lo : 0.0;
+      if (v > top[i]) v = top[i];
+      if (v < lo[i]) v = lo[i];
+      a[i] = v;
     end
   endfunction
 
@@ -201,6 +265,22 @@ class kpc_ref_alloc;
     rem = limit - sum_floor;
     if (rem < 0.0) rem = 0.0;
 
+    // Leakage above the floor and the power of cores outside the partitions in use
+    unused_reserve = 0.0;
+    foreach (leak_reserve[p]) leak_reserve[p] = 0.0;
+    if (reserve_leak) begin
+      for (int c = 0; c < int'(i.num_cores); c++) begin
+        if (i.core_map[c] < i.parts_in_use) leak_reserve[i.core_map[c]] += real'(i.core_leak[c]);
+        else unused_reserve += real'(i.core_avg[c]);
+      end
+      foreach (leak_reserve[p]) begin
+        leak_reserve[p] -= floor_alloc[p];
+        if (leak_reserve[p] < 0.0) leak_reserve[p] = 0.0;
+      end
+      if (unused_reserve > rem) unused_reserve = rem;
+      rem -= unused_reserve;
+    end
+
     // Surplus phase by policy
     foreach (surplus_claim[p]) begin
       real top = demand_eff[p];
@@ -208,15 +288,35 @@ class kpc_ref_alloc;
       surplus_claim[p] = (top > floor_alloc[p]) ? top - floor_alloc[p] : 0.0;
     end
     if (i.policy == PolicyStrict) begin
+      real sum_res = 0.0;
       for (int p = 0; p < int'(MaxParts); p++) order.push_back(p);
       order.sort(p) with (i.rank[p] * MaxParts + p);
-      foreach (surplus_alloc[p]) surplus_alloc[p] = 0.0;
+      foreach (leak_reserve[p]) sum_res += leak_reserve[p];
+      foreach (surplus_alloc[p]) begin
+        surplus_alloc[p] = (sum_res > rem && sum_res > 0.0) ? leak_reserve[p] * rem / sum_res : leak_reserve[p];
+      end
+      rem = (sum_res > rem) ? 0.0 : rem - sum_res;
       foreach (order[k]) begin
         int  p = order[k];
-        real g = (surplus_claim[p] < rem) ? surplus_claim[p] : rem;
-        surplus_alloc[p] = g;
+        real want = surplus_claim[p] - surplus_alloc[p];
+        real g;
+        if (want < 0.0) want = 0.0;
+        g = (want < rem) ? want : rem;
+        surplus_alloc[p] += g;
         rem -= g;
       end
+    end else if (reserve_leak) begin
+      real lo[];
+      x  = new[MaxParts];
+      w  = new[MaxParts];
+      lo = new[MaxParts];
+      foreach (x[p]) begin
+        x[p]  = surplus_claim[p];
+        w[p]  = real'(i.weight[p]);
+        lo[p] = leak_reserve[p];
+      end
+      water_fill_lo(x, w, lo, rem, a);
+      foreach (surplus_alloc[p]) surplus_alloc[p] = a[p];
     end else begin
       x = new[MaxParts];
       w = new[MaxParts];
@@ -273,6 +373,13 @@ class kpc_ref_alloc;
         t += core_total[base+k];
         ones[k] = 1.0;
       end
+      // Guaranteed parts that fit the sustained limit are kept whatever the cap
+      if (keep_guarantee) begin
+        real keep = (q < real'(i.dom_sust_pwr[d])) ? q : real'(i.dom_sust_pwr[d]);
+        if (keep > cap_d) cap_d = keep;
+        if (real'(i.dom_sust_pwr[d]) > cap_d && q > cap_d) cap_d = real'(i.dom_sust_pwr[d]);
+      end
+      dom_cap_eff[d] = cap_d;
       dom_oversub[d] = (q > cap_d);
       if (t <= cap_d) begin
         for (int k = 0; k < n; k++) core_budget[base+k] = core_total[base+k];
@@ -289,12 +396,19 @@ class kpc_ref_alloc;
   endfunction
 
   function string sprint();
-    string s = $sformatf("L %0.1f oversub %0d map_error %0d\n", limit, socket_oversub, map_error);
+    string s = $sformatf(
+        "L %0.1f oversub %0d map_error %0d unused reserve %0.1f\n", limit, socket_oversub, map_error, unused_reserve
+    );
     for (int p = 0; p < int'(in.num_parts); p++)
     s = {
       s,
       $sformatf(
-          "  part %0d floor %0.1f surplus %0.1f budget %0.1f\n", p, floor_alloc[p], surplus_alloc[p], part_budget[p]
+          "  part %0d floor %0.1f leak reserve %0.1f surplus %0.1f budget %0.1f\n",
+          p,
+          floor_alloc[p],
+          leak_reserve[p],
+          surplus_alloc[p],
+          part_budget[p]
       )
     };
     return s;

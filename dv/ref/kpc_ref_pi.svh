@@ -7,6 +7,10 @@ class kpc_ref_pi;
   int unsigned cores_per_domain              = 4;
   int unsigned boot_ratio                    = 20;
 
+  // Rule of the design review: a hold stops only upward integration, and a
+  // negative error integrates down until the output clamps at 0
+  bit          hold_up_only                  = 1'b0;
+
   // Loop state
   longint      integ           [  MaxParts];
   longint      out             [  MaxParts];
@@ -81,7 +85,9 @@ class kpc_ref_pi;
       ic = clamp(integ[p] + dt);
       v = pt + ic;
       wound[p] = (v > 65536 && e > 0) || (v < 0 && e < 0);
-      if (!(hold[p] || wound[p])) integ[p] = ic;
+      if (hold_up_only) begin
+        if (!((hold[p] && e > 0) || wound[p])) integ[p] = ic;
+      end else if (!(hold[p] || wound[p])) integ[p] = ic;
       out[p] = clamp(pt + integ[p]);
       part_ratio[p] = map_ratio(out[p], floor_ratio, ceil_ratio);
     end

@@ -128,6 +128,70 @@ module kpc_ref_selftest;
     expect_near(a.core_budget[2], 0.0, "domain oversub core 2");
     expect_near(real'(a.dom_oversub[0]), 1.0, "domain oversub flag");
 
+    // Sustained limit keeps the guaranteed parts of a shared domain
+    $display("selftest: guarantees kept up to the sustained limit");
+    a.keep_guarantee = 1'b1;
+    in = base(2, 200.0);
+    foreach (in.core_map[c]) in.core_map[c] = (c % 4 < 2) ? 0 : 1;
+    in.guarantee[0] = longint'(8.0 * W);
+    in.guarantee[1] = longint'(8.0 * W);
+    in.demand[0] = longint'(40.0 * W);
+    in.demand[1] = longint'(8.0 * W);
+    for (int c = 0; c < 4; c++) in.core_avg[c] = longint'(((c < 2) ? 20.0 : 4.0) * W);
+    in.dom_cap[0] = longint'(5.0 * W);
+    in.dom_sust_pwr[0] = longint'(20.0 * W);
+    a.run(in);
+    for (int c = 0; c < 4; c++) expect_near(a.core_budget[c], 4.0 * W, $sformatf("kept guarantee core %0d", c));
+    expect_near(real'(a.dom_oversub[0]), 0.0, "kept guarantee oversub flag");
+    expect_near(a.dom_cap_eff[0], 16.0 * W, "kept guarantee domain cap");
+    in.dom_sust_pwr[0] = longint'(12.0 * W);
+    a.run(in);
+    for (int c = 0; c < 4; c++) expect_near(a.core_budget[c], 3.0 * W, $sformatf("sustained limit core %0d", c));
+    expect_near(real'(a.dom_oversub[0]), 1.0, "guarantees above the sustained limit flag");
+    a.keep_guarantee = 1'b0;
+    a.run(in);
+    expect_near(a.core_budget[0], 1.25 * W, "without the rule core 0");
+    a.keep_guarantee = 1'b1;
+
+    // Idle partition leakage reserved before the surplus
+    $display("selftest: leakage reservations");
+    a.reserve_leak = 1'b1;
+    in = base(4, 200.0);
+    foreach (in.core_map[c]) in.core_map[c] = c / 8;
+    for (int p = 1; p < 4; p++) in.demand[p] = longint'(100.0 * W);
+    for (int c = 0; c < 8; c++) begin
+      in.core_leak[c] = longint'(1.0 * W);
+      in.core_avg[c]  = longint'(1.0 * W);
+    end
+    a.run(in);
+    expect_near(a.part_budget[0], 8.0 * W, "idle leakage p0");
+    for (int p = 1; p < 4; p++) expect_near(a.part_budget[p], 64.0 * W, $sformatf("idle leakage p%0d", p));
+
+    // Cores mapped to a partition not in use
+    in.parts_in_use = 3;
+    for (int c = 0; c < 8; c++) in.core_map[c] = 3;
+    for (int c = 8; c < 32; c++) in.core_map[c] = (c - 8) / 8;
+    for (int p = 0; p < 3; p++) in.demand[p] = longint'(100.0 * W);
+    a.run(in);
+    expect_near(a.unused_reserve, 8.0 * W, "unused partition reserve");
+    for (int p = 0; p < 3; p++) expect_near(a.part_budget[p], 64.0 * W, $sformatf("unused partition p%0d", p));
+    expect_near(real'(a.map_error), 1.0, "unused partition map error");
+
+    // Leakage counts towards the partition's share
+    in = base(2, 100.0);
+    in.demand[0] = longint'(20.0 * W);
+    in.demand[1] = longint'(100.0 * W);
+    for (int c = 0; c < 32; c += 2) in.core_leak[c] = longint'(30.0 * W / 16.0);
+    a.run(in);
+    expect_near(a.part_budget[0], 30.0 * W, "leakage above demand p0");
+    expect_near(a.part_budget[1], 70.0 * W, "leakage above demand p1");
+    in.demand[0] = longint'(60.0 * W);
+    for (int c = 0; c < 32; c += 2) in.core_leak[c] = longint'(10.0 * W / 16.0);
+    a.run(in);
+    expect_near(a.part_budget[0], 50.0 * W, "leakage inside the share p0");
+    expect_near(a.part_budget[1], 50.0 * W, "leakage inside the share p1");
+    a.reserve_leak = 1'b0;
+
     // PI step from the specification's worked gain: kp 64 at shift 0 spans the range in 1 W
     $display("selftest: PI update");
     begin
@@ -155,6 +219,18 @@ module kpc_ref_selftest;
       hold[0] = 1'b1;
       pi.update(cb, pa, map, hold, 1, 1, 1, 0, 8, 40);
       expect_near(real'(pi.integ[0]), 4096.0 - 512.0, "pi hold");
+
+      // A hold stops upward integration only
+      pi.hold_up_only = 1'b1;
+      pi.update(cb, pa, map, hold, 1, 0, 1, 0, 8, 40);
+      expect_near(real'(pi.integ[0]), 4096.0 - 1024.0, "pi hold, negative error integrates");
+      pa[0] = 512;
+      pi.update(cb, pa, map, hold, 1, 0, 1, 0, 8, 40);
+      expect_near(real'(pi.integ[0]), 4096.0 - 1024.0, "pi hold, positive error held");
+      pa[0] = 1024 + 8192;
+      pi.update(cb, pa, map, hold, 1, 0, 1, 0, 8, 40);
+      expect_near(real'(pi.integ[0]), 0.0, "pi hold, integrates down to the clamp");
+      expect_near(real'(pi.part_ratio[0]), 8.0, "pi hold, floor ratio at the clamp");
     end
 
     $display("selftest: %0d checks, %0d errors", checks, errors);
