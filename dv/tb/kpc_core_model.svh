@@ -12,6 +12,12 @@ class kpc_core_model;
   real p_dyn_max = 8.0;        // watts at full activity, ratio 40, no limit
   real p_leak = 0.5;           // watts
 
+  // Direct power: the event stream carries the dynamic power itself on event 0,
+  // scaled by the dispatch limit and optionally by the ratio; -1 turns it off
+  real dyn_w = -1.0;
+  real dyn_per_cycle = 0.0;    // power LSB per cycle at full dispatch
+  int unsigned dyn_ref_ratio = 0;  // ratio of dyn_w, 0 keeps the power flat in ratio
+
   // Random load steps
   bit          random_steps = 1'b0;
   int unsigned step_min = 200;
@@ -42,6 +48,13 @@ class kpc_core_model;
     activity = (a < 0.0) ? 0.0 : ((a > 1.0) ? 1.0 : a);
   endfunction
 
+  // Dynamic power estimate of the core at full dispatch, per window of the given length
+  function void set_direct(real watts, int unsigned window, int unsigned ref_ratio = 0);
+    dyn_w = watts;
+    dyn_ref_ratio = ref_ratio;
+    dyn_per_cycle = (watts < 0.0) ? 0.0 : watts * 1024.0 / real'(window);
+  endfunction
+
   // Draw a new activity at random times
   function void random_load(longint unsigned cycle);
     int unsigned pick;
@@ -60,9 +73,16 @@ class kpc_core_model;
     random_load(cycle);
     speed = (real'(dispatch) / 15.0) * (1.0 - 0.125 * real'(stretch));
     core_clocks = real'(ratio) / 4.0 * (1.0 - 0.125 * real'(stretch));
-    foreach (acc[e]) acc[e] += evt_rate[e] * activity * core_clocks * real'(dispatch) / 15.0;
-    current_a = i_leak + i_dyn_max * activity * speed * real'(ratio) / 40.0;
-    power_w = p_leak + p_dyn_max * activity * speed * real'(ratio) / 40.0;
+    if (dyn_w >= 0.0) begin
+      real f = (dyn_ref_ratio == 0) ? 1.0 : real'(ratio) / real'(dyn_ref_ratio);
+      acc[0] += dyn_per_cycle * f * real'(dispatch) / 15.0;
+      power_w = p_leak + dyn_w * f * real'(dispatch) / 15.0;
+      current_a = power_w;
+    end else begin
+      foreach (acc[e]) acc[e] += evt_rate[e] * activity * core_clocks * real'(dispatch) / 15.0;
+      current_a = i_leak + i_dyn_max * activity * speed * real'(ratio) / 40.0;
+      power_w = p_leak + p_dyn_max * activity * speed * real'(ratio) / 40.0;
+    end
     strobe = strobe_now && evt_en;
     if (strobe) begin
       foreach (acc[e]) begin

@@ -44,3 +44,12 @@
 `KPC_TEST(pwr_est_latency)
 `KPC_TEST(slow_sustained)
 `endif
+// Review cases
+`KPC_TEST(slow_stuck_step)
+`KPC_TEST(kpc_idle_wake)
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(pwr_guard_release)
+`KPC_TEST(slow_sust_tenant)
+`KPC_TEST(pwr_idle_leak)
+`KPC_INCLUDED_TEST(pwr_idle_leak_unused)
+`endif

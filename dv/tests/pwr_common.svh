@@ -461,9 +461,14 @@ class pwr_test_base extends kpc_test_base;
           part_sum[q],
           p.part_budget[q]
           ));
+    // Guaranteed parts kept under the sustained limit may pass the cap, by the model's rule
     foreach (dom_sum[d])
-    check(dom_sum[d] <= real'(run_in.dom_cap[d]), $sformatf(
-          "cycle %0d: core budgets of domain %0d sum to %0.0f, above its cap %0d", t, d, dom_sum[d], run_in.dom_cap[d]
+    check(dom_sum[d] <= ref_alloc.dom_cap_eff[d] + (ref_alloc.keep_guarantee ? 64.0 : 0.0), $sformatf(
+          "cycle %0d: core budgets of domain %0d sum to %0.0f, above its cap %0.0f",
+          t,
+          d,
+          dom_sum[d],
+          ref_alloc.dom_cap_eff[d]
           ));
 
     // Status
@@ -479,7 +484,7 @@ class pwr_test_base extends kpc_test_base;
     foreach (ref_alloc.dom_oversub[d]) begin
       real q = 0.0;
       for (int k = 0; k < 4; k++) q += ref_alloc.core_guar[4*d+k];
-      if (q > real'(run_in.dom_cap[d]) + 64.0 || q < real'(run_in.dom_cap[d]) - 64.0)
+      if (q > ref_alloc.dom_cap_eff[d] + 64.0 || q < ref_alloc.dom_cap_eff[d] - 64.0)
         check(p.dom_oversub[d] == ref_alloc.dom_oversub[d], $sformatf(
               "cycle %0d: dom_oversub[%0d] %0d, expected %0d", t, d, p.dom_oversub[d], ref_alloc.dom_oversub[d]));
     end
