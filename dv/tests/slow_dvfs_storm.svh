@@ -39,7 +39,8 @@ class slow_dvfs_storm extends slow_test_base;
       return;
     end
     disable_dvfs();
-    if ($urandom_range(0, 1)) begin
+    // A new table in two of three toggles, lower or higher than the one in force
+    if ($urandom_range(0, 2) != 0) begin
       int unsigned base = $urandom_range(30, 56);
       int unsigned slope = $urandom_range(2, 3);
       for (int r = 0; r < NumRatios; r++) wr(vf_addr(r), base + slope * r);
@@ -174,6 +175,8 @@ class slow_dvfs_storm extends slow_test_base;
     check(held_raises >= 3, $sformatf("only %0d raises were held by a peak throttle", held_raises));
     check(env.vf_mon.checked_cycles > 100000, $sformatf(
           "invariant monitor checked only %0d cycles", env.vf_mon.checked_cycles));
+    check(env.vf_mon.switches >= 3, $sformatf(
+          "invariant monitor switched its table %0d times for %0d new tables", env.vf_mon.switches, tables));
     progress($sformatf(
              "%0d ceiling writes, %0d thermal changes, %0d PROCHOT events, %0d plant changes, %0d floor launches beside a voltage handshake",
              ceil_changes,
@@ -191,6 +194,11 @@ class slow_dvfs_storm extends slow_test_base;
              held_raises,
              seq.held_launch_checks
              ));
-    progress($sformatf("invariant monitor: %0d cycles checked", env.vf_mon.checked_cycles));
+    progress($sformatf(
+             "invariant monitor: %0d cycles checked, %0d table switches, slowest %0d cycles after its enable",
+             env.vf_mon.checked_cycles,
+             env.vf_mon.switches,
+             env.vf_mon.worst_switch
+             ));
   endtask
 endclass

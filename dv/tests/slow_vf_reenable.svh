@@ -53,6 +53,7 @@ class slow_vf_reenable extends slow_test_base;
   virtual task run();
     int unsigned target[MaxDomains];
     int unsigned ratio, vcode;
+    int unsigned switches0;
     bit f_busy;
 
     progress("reset, short timebase, table with minimum 140 at ratio 30, guardband 4");
@@ -95,20 +96,52 @@ class slow_vf_reenable extends slow_test_base;
     repair_bound = 5 * slew + 20;
     check_repair(5, 159, 150, "guardband raised to 9");
     wait_settled(target, 5000, "every domain at ratio 30, code 159");
+    switches0 = env.vf_mon.switches;
+
+    // Table lowered below every rail while disabled: the switch is immediate
+    progress("disable DVFS and lower the whole table by 20 codes");
+    disable_dvfs();
+    for (int r = 0; r < NumRatios; r++) wr(vf_addr(r), 30 + 3 * r);
+    env.wait_cycles(300);
+    wr(RegCtrl, 1 << CtrlDvfsEn);
+    wait_settled(target, 5000, "every domain at ratio 30, code 129");
+    check(env.vf_mon.switches == switches0 + 1, $sformatf(
+          "monitor switched its table %0d times after the lowered table", env.vf_mon.switches - switches0));
+
+    // Mixed table: domains 4 to 7 sit at the thermal ceiling 16, whose minimum falls,
+    // while the minimum of ratio 30 rises. No rail may drop below the table in force
+    // until every raised rail has been acknowledged.
+    progress("domains 4 to 7 warned down to ratio 16");
+    for (int s = 16; s < 32; s++) env.therm[s].force_code = 3200;
+    for (int d = 4; d < 8; d++) target[d] = 16;
+    wait_settled(target, 20000, "domains 0 to 3 at ratio 30, domains 4 to 7 at 16");
+    progress("disable DVFS, lower the minimum of ratio 16 by 20 and raise ratio 30 to 170");
+    disable_dvfs();
+    for (int r = 0; r < NumRatios; r++) wr(vf_addr(r), (r < 30) ? 10 + 3 * r : ((30 + 3 * r > 170) ? 30 + 3 * r : 170));
+    env.wait_cycles(300);
+    wr(RegCtrl, 1 << CtrlDvfsEn);
+    wait_settled(target, 10000, "domains 0 to 3 at code 179, domains 4 to 7 at code 67");
+    check(env.vf_mon.switches == switches0 + 2, $sformatf(
+          "monitor switched its table %0d times after the mixed table", env.vf_mon.switches - switches0));
+    progress($sformatf("monitor switched to the mixed table, slowest switch %0d cycles after its enable",
+                       env.vf_mon.worst_switch));
+    for (int s = 16; s < 32; s++) env.therm[s].force_code = -1;
 
     // A non-monotonic table refuses the enable
     progress("a table that decreases refuses the enable");
     disable_dvfs();
-    wr(vf_addr(40), 100);
+    wr(vf_addr(40), 10);
     rd_check(RegStatus, 32'h0, "STATUS.VF_OK low for a decreasing table", 32'h20);
     wr(RegCtrl, 1 << CtrlDvfsEn, AxiSlverr);
     rd_check(RegCtrl, 32'h0, "CTRL after a refused enable", 32'h4);
-    wr(vf_addr(40), 50 + 3 * 40);
+    wr(vf_addr(40), 170);
     wr(RegCtrl, 1 << CtrlDvfsEn);
     wr(vf_addr(5), 80, AxiSlverr);
     env.wait_cycles(1000);
     env.flush();
-    check(env.vf_mon.armed, "invariant monitor not armed at the end");
-    progress($sformatf("invariant monitor: %0d cycles checked", env.vf_mon.checked_cycles));
+    check(env.vf_mon.switches >= 4, $sformatf("invariant monitor switched its table only %0d times",
+                                              env.vf_mon.switches));
+    progress($sformatf("invariant monitor: %0d cycles checked, %0d table switches", env.vf_mon.checked_cycles,
+                       env.vf_mon.switches));
   endtask
 endclass
