@@ -14,6 +14,7 @@ class slow_peak_current extends slow_test_base;
   bit exceed_prev[MaxDomains];
   bit sock_prev = 1'b0;
   longint unsigned windows = 0, rail_exceed = 0, sock_exceed = 0, sock_double = 0, cur_reads = 0;
+  longint unsigned sock_windows = 0;
   int land_max = -100000;  // throttle cycle minus violating window end, worst case
   int sock_land_max = -100000;
   bit checking = 1'b0;
@@ -148,14 +149,24 @@ class slow_peak_current extends slow_test_base;
           pend_rail[d]   = over;
         end
         cur_window = ws;
-        sock_over  = socket_phase && (sock > plat_limit);
+        // The socket obeys the rule of the rails in every window, whatever the phase
+        sock_over  = sock > plat_limit;
         if (sock_over) sock_exceed++;
         if (sock_over && sock_prev) sock_double++;
+        sock_windows++;
+        check(!(sock_over && sock_prev), $sformatf(
+              "socket current %0d above the platform limit %0d for two consecutive windows (ending %0d and %0d)",
+              sock,
+              plat_limit,
+              ws - window,
+              ws
+              ));
         sock_prev = sock_over;
-        pend_sock = sock_over;
+        pend_sock = socket_phase && sock_over;
         pend_end  = ws;
       end else begin
         pend_end = 0;
+        sock_prev = 1'b0;
       end
 
       // Socket throttle on every domain
@@ -316,6 +327,7 @@ class slow_peak_current extends slow_test_base;
     checking = 1'b0;
     env.wait_cycles(2 * window);
     check(sock_exceed >= 5, $sformatf("only %0d windows above the platform limit", sock_exceed));
+    check(sock_windows >= 150, $sformatf("socket rule checked in only %0d windows", sock_windows));
     progress($sformatf(
              "rail: %0d windows, %0d domain-windows above the peak limit, throttle at most %0d cycles after the window end (bound %0d)",
              windows,
