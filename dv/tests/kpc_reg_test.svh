@@ -47,6 +47,7 @@ class kpc_reg_test extends kpc_test_base;
     case (r.name)
       "MODE": v = {20'h0, 4'($urandom_range(1, 8)), 2'b0, 2'($urandom_range(0, 2)), 2'b0, 2'($urandom_range(0, 2))};
       "SUST_WINDOW": v = $urandom_range(1, 64);
+      "DISPATCH_LEVELS": v[3:0] = 4'($urandom_range(1, 15));
       default: if (r.name.substr(0, 5) == "VF_MIN") v = 0;
     endcase
     return v;
@@ -121,6 +122,8 @@ class kpc_reg_test extends kpc_test_base;
       if (tbl.regs[i].checked) continue;
       v = $urandom;
       bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      // A wake level of 0 is refused, which kpc_idle_wake checks
+      if (tbl.regs[i].name == "DISPATCH_LEVELS" && (((expect_val[i] & ~bytes) | (v & bytes)) & 32'hF) == 0) continue;
       wr_l(tbl.regs[i].addr, v, AxiOkay, strb);
       expect_val[i] = ((expect_val[i] & ~bytes) | (v & bytes)) & tbl.regs[i].mask;
       rd_l(tbl.regs[i].addr, data);
