@@ -56,9 +56,13 @@ class pwr_idle_leak extends pwr_review_base;
     set_ctrl(1'b1, 1'b1);
     wait_timebase();
 
+    // The first period's averages include the cycles before the leakage table was written
+    check_alloc = 1'b0;
+
     // Score every period from the first with capping
     for (int k = 0; k < int'(settle + observe); k++) begin
       wait_publish();
+      if (k == 1) check_alloc = 1'b1;
       progress($sformatf(
                "period %0d: estimated socket power %0.2f W (limit %0.1f W), partition budgets %0.1f %0.1f %0.1f %0.1f W",
                k + 1,
