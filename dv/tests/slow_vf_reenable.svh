@@ -120,6 +120,24 @@ class slow_vf_reenable extends slow_test_base;
     for (int r = 0; r < NumRatios; r++) wr(vf_addr(r), (r < 30) ? 10 + 3 * r : ((30 + 3 * r > 170) ? 30 + 3 * r : 170));
     env.wait_cycles(300);
     wr(RegCtrl, 1 << CtrlDvfsEn);
+
+    // STATUS.DVFS_ACTIVE rises once the programmed table is in force. A rail read after
+    // the status can only be higher than when the status was sampled.
+    begin
+      logic [31:0] st;
+      longint unsigned t0 = env.vif.cycle;
+      int unsigned low = 255;
+      do rd(RegStatus, st); while (!st[StatusDvfsActive] && env.vif.cycle - t0 < 10000);
+      for (int d = 0; d < 4; d++) if (env.vr[d].code_now < int'(low)) low = env.vr[d].code_now;
+      check(st[StatusDvfsActive], "STATUS.DVFS_ACTIVE not high 10,000 cycles after the enable");
+      check(low >= 170, $sformatf(
+            "STATUS.DVFS_ACTIVE high %0d cycles after the enable with a domain 0 to 3 rail at %0d, below the programmed minimum 170",
+            env.vif.cycle - t0,
+            low
+            ));
+      progress($sformatf("STATUS.DVFS_ACTIVE seen %0d cycles after the enable, lowest raised rail %0d", env.vif.cycle - t0,
+                         low));
+    end
     wait_settled(target, 10000, "domains 0 to 3 at code 179, domains 4 to 7 at code 67");
     check(env.vf_mon.switches == switches0 + 2, $sformatf(
           "monitor switched its table %0d times after the mixed table", env.vf_mon.switches - switches0));
