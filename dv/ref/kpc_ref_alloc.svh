@@ -97,7 +97,7 @@ class kpc_ref_alloc;
   kpc_ref_alloc_in in;
 
   // Rules of the design review. reserve_leak reserves each partition's leakage above
-  // its floor and the power of cores outside the partitions in use before the surplus;
+  // its floor, and the power of cores outside the partitions in use, before the surplus.
   // keep_guarantee keeps a domain's guaranteed parts up to its sustained-limit power.
   bit              reserve_leak   = 1'b0;
   bit              keep_guarantee = 1'b0;

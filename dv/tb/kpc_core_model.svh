@@ -12,8 +12,8 @@ class kpc_core_model;
   real p_dyn_max = 8.0;        // watts at full activity, ratio 40, no limit
   real p_leak = 0.5;           // watts
 
-  // Direct power: the event stream carries the dynamic power itself on event 0,
-  // scaled by the dispatch limit and optionally by the ratio; -1 turns it off
+  // Direct power. Event 0 carries the dynamic power itself, scaled by the dispatch
+  // limit and, given a reference ratio, by the ratio. A negative value turns it off.
   real dyn_w = -1.0;
   real dyn_per_cycle = 0.0;    // power LSB per cycle at full dispatch
   int unsigned dyn_ref_ratio = 0;  // ratio of dyn_w, 0 keeps the power flat in ratio

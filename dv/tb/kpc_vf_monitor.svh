@@ -40,8 +40,8 @@ class kpc_vf_monitor extends kpc_axi_observer;
     in_reset = 1'b0;
   endfunction
 
-  // Cycles the rails may take to meet a new table after an enable: one handshake
-  // that may still be open for up to the timeout, then a full-scale rail move
+  // Bound the rails' move to a new table after an enable. A handshake may still be
+  // open for up to the timeout, then the rail moves across the full code range.
   function longint unsigned bound_now();
     int unsigned step = 0;
     int unsigned hs = (hs_timeout == 0) ? 65535 : hs_timeout;

@@ -5,7 +5,7 @@
 `include "pwr_review_common.svh"
 
 class pwr_guard_release extends pwr_review_base;
-  // Leakage per voltage point: 2 W near code 144, 6 W near code 176
+  // Leakage per voltage point, 2 W at code 144 and 6 W at code 176
   real leak_w[16] = '{0.3, 0.3, 0.3, 0.3, 0.3, 0.3, 0.3, 0.3, 0.9, 2.0, 4.0, 5.9, 7.0, 7.5, 7.5, 7.5};
   real high_w = 6.0;
   real low_w = 1.8;
@@ -89,7 +89,7 @@ class pwr_guard_release extends pwr_review_base;
     pwr_wr(RegSocketLimit, 32'(cut_limit));
     while (cut_alloc == 0 || publishes_checked < cut_alloc + bound) @(posedge env.vif.clk);
 
-    // The case as written: a partial first step, then every guard cap at its minimum
+    // Check the case as written, a partial first step and every guard cap at its minimum
     progress($sformatf(
              "ratio %0d before the cut, %0d after the first update, lowest guard cap %0d",
              ratio_before,

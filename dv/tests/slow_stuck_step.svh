@@ -112,7 +112,7 @@ class slow_stuck_step extends slow_test_base;
           floor_warm
           ));
 
-    // Frozen code: fault after the programmed buckets, held while the power returns
+    // Check the frozen code faults after the programmed buckets and holds at 1 W
     check(t_fault != 0 && t_fault - t_step >= (StuckBuckets - 1) * BucketCycles &&
               t_fault - t_step <= (StuckBuckets + 1) * BucketCycles + 300, $sformatf(
           "sensor %0d fault %0d cycles after the step, expected between %0d and %0d",
