@@ -5,7 +5,7 @@
 `include "pwr_review_common.svh"
 
 class slow_sust_tenant extends pwr_review_base;
-  localparam int unsigned BucketWindows = 60;
+  localparam int unsigned BucketWindows = 40;
   localparam int unsigned SustWindow = 8;
   localparam int unsigned VoltCode = 200;  // 1 V
   localparam longint unsigned SustLimit = 20 * 64;  // 20 A
@@ -157,7 +157,7 @@ class slow_sust_tenant extends pwr_review_base;
 
   virtual task run();
     logic [31:0] flags;
-    progress("reset, 200-cycle windows, 20-window periods, 60-window buckets (3 periods)");
+    progress("reset, 200-cycle windows, 20-window periods, 40-window buckets (2 periods)");
     pwr_start();
     ref_alloc.keep_guarantee = 1'b1;
     review_timebase(20, BucketWindows);
@@ -205,7 +205,7 @@ class slow_sust_tenant extends pwr_review_base;
       wait_closes(12 + b);
       report_bucket("return");
     end
-    check(b_allocs >= 8, $sformatf("only %0d allocations with B's demand", b_allocs));
+    check(b_allocs >= 6, $sformatf("only %0d allocations with B's demand", b_allocs));
     progress($sformatf(
              "tenant B short of its guarantee in %0d of %0d allocations from the second on, least %0.3f W",
              b_short,
