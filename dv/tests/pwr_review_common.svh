@@ -7,7 +7,6 @@
 class pwr_review_base extends pwr_test_base;
   // Estimated socket power per period, from the core averages
   real socket_w[$];
-  real part_avg_w[$];
 
   function new(kpc_env env, string name);
     super.new(env, name);
@@ -36,13 +35,6 @@ class pwr_review_base extends pwr_test_base;
     for (int v = 0; v < 16; v++)
     for (int t = 0; t < 8; t++) wr(leak_addr(v, t), 32'(longint'(watts[v] * 1024.0)));
   endtask
-
-  // Leakage of a code, interpolated as the estimator does it
-  static function real leak_at(real watts[16], int unsigned code);
-    int unsigned vi = code >> 4;
-    int unsigned vj = (vi == 15) ? 15 : vi + 1;
-    return watts[vi] + (watts[vj] - watts[vi]) * real'(code & 15) / 16.0;
-  endfunction
 
   // Timebase of 200-cycle windows and the bucket in windows, as one group
   task automatic review_timebase(int unsigned period, int unsigned bucket = 0);

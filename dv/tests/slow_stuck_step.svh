@@ -140,11 +140,13 @@ class slow_stuck_step extends slow_test_base;
     env.therm[Frozen].force_code = -1;
     watching = 1'b0;
     progress($sformatf(
-             "sensor %0d: %0d fault reads while warming; sensor %0d faulted %0d cycles after the step",
+             "sensor %0d: %0d fault reads while warming, sensor %0d faulted %0d cycles after the step, domain %0d at the floor for %0d cycles",
              Warm,
              warm_faults,
              Frozen,
-             (t_fault == 0) ? -1 : int'(t_fault - t_step)
+             (t_fault == 0) ? -1 : int'(t_fault - t_step),
+             Frozen / 4,
+             floor_frozen
              ));
   endtask
 endclass

@@ -33,7 +33,6 @@ class slow_sust_tenant extends pwr_review_base;
   real worst_avg_a = 0.0;
 
   // B's return
-  longint unsigned b_demand = 0;
   int unsigned b_allocs = 0;
   int unsigned b_short = 0;
   real b_worst_w = 1.0e9;
