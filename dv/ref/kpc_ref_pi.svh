@@ -81,6 +81,7 @@ class kpc_ref_pi;
       ic = clamp(integ[p] + dt);
       v = pt + ic;
       wound[p] = v > 65536 && e > 0;
+
       // Holds and windup stop only upward steps
       if (!((hold[p] || wound[p]) && e > 0)) integ[p] = ic;
       out[p] = clamp(pt + integ[p]);
