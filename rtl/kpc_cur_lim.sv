@@ -99,11 +99,9 @@ module kpc_cur_lim
       .cap_max_i       (cap_max),
       .vcode_i         (vcode),
       .dom_cap_o       (dom_cap_o),
+      .dom_sust_pwr_o  (dom_sust_pwr_o),
       .sust_active_o   (sust_active_o)
   );
-
-  // Guarantee ceiling, open until the sustained unit forms it
-  assign dom_sust_pwr_o = '1;
 
   // Either check throttles the domain
   assign peak_thr_o = rail_thr | {ND{sock_thr}};

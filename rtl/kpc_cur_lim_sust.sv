@@ -19,6 +19,7 @@ module kpc_cur_lim_sust
     input  pwr_t     [Cfg.NumDomains-1:0] cap_max_i,
     input  vcode_t   [Cfg.NumDomains-1:0] vcode_i,
     output pwr_t     [Cfg.NumDomains-1:0] dom_cap_o,
+    output pwr_t     [Cfg.NumDomains-1:0] dom_sust_pwr_o,
     output logic     [Cfg.NumDomains-1:0] sust_active_o
 );
 
@@ -93,7 +94,9 @@ module kpc_cur_lim_sust
   logic        [       QvW-1:0] qv_q;
   logic                         active_q;
   raw_t                         raw_q;
+  pwr_t                         limit_pwr_q;
   pwr_t        [        ND-1:0] cap_q;
+  pwr_t        [        ND-1:0] sust_pwr_q;
   logic        [        ND-1:0] cap_valid_q;
   logic        [        ND-1:0] sust_q;
 
@@ -120,6 +123,7 @@ module kpc_cur_lim_sust
   cur_t                         allowed;
   pwr_t                         raw_pwr;
   pwr_t                         cap_lo;
+  pwr_t                         cap_hi;
   pwr_t                         cap_next;
 
   // Accumulate each window current into its bucket, saturating
@@ -262,10 +266,14 @@ module kpc_cur_lim_sust
       .quotient_o(div_quot)
   );
 
-  assign allowed  = (div_quot > bucket_t'({CurW{1'b1}})) ? '1 : cur_t'(div_quot);
+  // Allow no more than the limit, so no bucket borrows from later ones
+  assign allowed  = (div_quot > bucket_t'(limit_q)) ? limit_q : cur_t'(div_quot);
   assign raw_pwr  = pwr_t'(raw_q >> ScaleShift);
+
+  // Clamp to the management range, then to the limit's own power
   assign cap_lo   = (raw_pwr < cap_min_i[cap_dom_q]) ? cap_min_i[cap_dom_q] : raw_pwr;
-  assign cap_next = (cap_lo > cap_max_i[cap_dom_q]) ? cap_max_i[cap_dom_q] : cap_lo;
+  assign cap_hi   = (cap_lo > cap_max_i[cap_dom_q]) ? cap_max_i[cap_dom_q] : cap_lo;
+  assign cap_next = (cap_hi > limit_pwr_q) ? limit_pwr_q : cap_hi;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +290,9 @@ module kpc_cur_lim_sust
       qv_q         <= '0;
       active_q     <= 1'b0;
       raw_q        <= '0;
+      limit_pwr_q  <= '0;
       cap_q        <= '0;
+      sust_pwr_q   <= '0;
       cap_valid_q  <= '0;
       sust_q       <= '0;
     end else begin
@@ -308,14 +318,18 @@ module kpc_cur_lim_sust
           wln_q       <= wln_t'(ln_q) * wln_t'(eff_window_q);
           cap_state_q <= CapHeadroom;
         end
+        // Convert the limit itself while the divider runs
         CapHeadroom: begin
           head_q      <= (head_full > wln_t'({BucketW{1'b1}})) ? '1 : bucket_t'(head_full);
+          qv_q        <= QvW'(limit_q) * QvW'(vcode_q);
           cap_state_q <= CapStart;
         end
         CapStart: begin
+          raw_q       <= raw_t'(qv_q) * raw_t'(PwrPerCurCode);
           cap_state_q <= CapWait;
         end
         CapWait: begin
+          limit_pwr_q <= raw_pwr;
           if (div_done) begin
             qv_q        <= QvW'(allowed) * QvW'(vcode_q);
             active_q    <= (allowed < limit_q);
@@ -328,6 +342,7 @@ module kpc_cur_lim_sust
         end
         CapWrite: begin
           cap_q[cap_dom_q]       <= cap_next;
+          sust_pwr_q[cap_dom_q]  <= limit_pwr_q;
           cap_valid_q[cap_dom_q] <= 1'b1;
           sust_q[cap_dom_q]      <= active_q;
           if (cap_dom_q != dom_idx_t'(ND - 1)) begin
@@ -350,7 +365,8 @@ module kpc_cur_lim_sust
   for (genvar d = 0; d < ND; d++) begin : g_out
     assign dom_cap_o[d] = cap_valid_q[d] ? cap_q[d] : cap_max_i[d];
   end
-  assign sust_active_o = sust_q;
+  assign sust_active_o  = sust_q;
+  assign dom_sust_pwr_o = sust_pwr_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -377,8 +393,17 @@ module kpc_cur_lim_sust
 
   a_cap_within_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cap_state_q == CapWrite |-> cap_next <= cap_max_i[cap_dom_q]
-      && (cap_next >= cap_min_i[cap_dom_q] || cap_min_i[cap_dom_q] > cap_max_i[cap_dom_q]));
+      cap_state_q == CapWrite |-> cap_next <= cap_max_i[cap_dom_q] && cap_next <= limit_pwr_q
+      && (cap_next >= cap_min_i[cap_dom_q] || cap_min_i[cap_dom_q] > cap_max_i[cap_dom_q]
+      || cap_min_i[cap_dom_q] > limit_pwr_q));
+
+  a_allowance_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_state_q == CapWait && div_done |-> allowed <= limit_q);
+
+  a_cap_within_limit_power :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_state_q == CapWrite |-> raw_pwr <= limit_pwr_q);
 `endif
 
 endmodule

@@ -15,7 +15,8 @@ level.
 The sustained limit sums each window's domain currents into 1 ms buckets,
 keeps the last 64 buckets of all eight domains in one single-port RAM, and
 once per bucket sets each domain's budget cap ``dom_cap_o[d]`` for the
-allocator from the headroom left in a moving window of 1 to 64 buckets.
+allocator from the headroom left in a moving window of 1 to 64 buckets,
+never above the sustained limit itself.
 
 Every register of the unit is reset by the active-low asynchronous block
 reset, and the unit has no other reset. After reset every flag is 0, every
@@ -65,6 +66,10 @@ Ports
      - out
      - Domain budget cap, 24 bits, 2^-10 W. ``cap_max`` of the domain until
        the first cap is computed after reset.
+   * - ``dom_sust_pwr_o[d]``
+     - out
+     - Sustained current limit of domain ``d`` as power at the domain
+       voltage, 24 bits, 2^-10 W, rounded down. Updated with the cap. Reset 0.
    * - ``dom_cur_o[d]``
      - out
      - Current of domain ``d`` in the last completed socket check, 16 bits,
@@ -259,27 +264,40 @@ computation of domain ``d`` starts in cycle ``a = c + 12 + 39*d`` and reads
    * - Headroom ``H``
      - ``w * L * N - R[d]``, 0 if negative, then at most ``2^32 - 1``
    * - Allowed current ``Q``
-     - ``min(floor(H / N), 65535)``, and 65535 when ``N`` is 0
+     - ``min(floor(H / N), L)``, and ``L`` when ``N`` is 0
    * - Power at the voltage
      - ``floor(Q * v * 5242 / 65536)``
+   * - Limit power ``PL``
+     - ``floor(L * v * 5242 / 65536)``
    * - Cap
-     - the power raised to ``cap_min`` and then lowered to ``cap_max``,
-       both read in cycle ``a + 38``, so ``cap_max`` wins when
-       ``cap_min > cap_max``
+     - the power raised to ``cap_min``, then lowered to ``cap_max`` and
+       then to ``PL``, ``cap_min`` and ``cap_max`` read in cycle ``a + 38``.
+       ``cap_max`` wins when ``cap_min > cap_max``, and ``PL`` wins over
+       both
    * - ``sust_active_o[d]``
      - ``Q < L``
-   * - Visible on ``dom_cap_o[d]`` and ``sust_active_o[d]``
+   * - Visible on ``dom_cap_o[d]``, ``dom_sust_pwr_o[d]`` (``PL``) and
+       ``sust_active_o[d]``
      - from cycle ``a + 39 = s + 248 + 39*d``, held until the next bucket
 
 ``Q`` is the average current per window that the domain may draw in the
-next bucket so that the average over that bucket and the newest ``w - 1``
-buckets equals the sustained limit. Until ``W`` buckets exist the average is
-taken over the buckets present. The factor ``5242 / 65536`` is 0.08 rounded
-down, so the cap is at most 0.017 % plus one unit below the exact power.
-The cap is computed from the ring's headroom and is never stepped, so it
-cannot wind up or run past its clamps. ``sust_active_o`` is high when the
-newest ``w - 1`` buckets averaged more than the limit, so that the next
-bucket is held below it.
+next bucket. It is the headroom that keeps the average over that bucket and
+the newest ``w - 1`` buckets at the sustained limit, but never more than the
+limit itself, so a domain that was idle cannot borrow from later buckets. If
+every bucket draws at most its ``Q``, the average over any ``W`` consecutive
+buckets stays at or below the limit. Until ``W`` buckets exist the average
+is taken over the buckets present. Note that ``cap_min`` can let a domain
+draw more than a ``Q`` of 0, and the later allowances do not pay this back.
+The factor ``5242 / 65536`` is 0.08 rounded down, so the cap and ``PL`` are
+at most 0.017 % plus one unit below the exact power. The cap is computed
+from the ring's headroom and is never stepped, so it cannot wind up or run
+past its clamps. ``sust_active_o`` is high when the newest ``w - 1`` buckets
+left less headroom than the limit, so that the next bucket is held below it.
+
+``dom_sust_pwr_o`` gives the allocator the power under which the sustained
+limit never clips a domain. ``PL`` is formed on the cap's multiplier while
+the divider runs, from the same ``L`` and ``v``, so it never lies below the
+cap. It is 0 after reset until the first cap of the domain is computed.
 
 One restoring divider with a 32-bit dividend serves the caps (33 cycles per
 domain), so the last cap changes 324 cycles after the close. This schedule
@@ -336,6 +354,6 @@ Assertions
 The unit asserts that neither divider is started while busy, that a
 window strobe never arrives while a socket check runs, that no window
 current arrives while a bucket is being closed, that the bucket leaving the
-running sum is never larger than the sum, that every cap lies between
-``cap_min`` and ``cap_max``, and that ``peak_thr_o`` is the OR of the rail
-and socket flags.
+running sum is never larger than the sum, that ``Q`` never exceeds ``L``,
+that every cap lies between ``cap_min`` and the lower of ``cap_max`` and
+``PL``, and that ``peak_thr_o`` is the OR of the rail and socket flags.

@@ -54,6 +54,7 @@ package cur_lim_tb_pkg;
     bit set;
     bit clr;
     longint unsigned cap;
+    longint unsigned limit_pwr;
   } ev_t;
 
   // Model written from the current-limit specification
@@ -63,6 +64,7 @@ package cur_lim_tb_pkg;
     bit sock;
     int dom_cur[ND];
     longint unsigned cap[ND];
+    longint unsigned sust_pwr[ND];
     bit cap_valid[ND];
     bit sust[ND];
 
@@ -90,6 +92,8 @@ package cur_lim_tb_pkg;
     int n_active;
     int n_cap_min;
     int n_cap_max;
+    int n_cap_limit;
+    int n_allow_limit;
     int n_full_ring;
 
     function new();
@@ -101,6 +105,7 @@ package cur_lim_tb_pkg;
         rail[d] = 0;
         dom_cur[d] = 0;
         cap[d] = 0;
+        sust_pwr[d] = 0;
         cap_valid[d] = 0;
         sust[d] = 0;
         acc[d] = 0;
@@ -147,6 +152,7 @@ package cur_lim_tb_pkg;
           end
           EvCapShow: begin
             cap[ev.dom] = ev.cap;
+            sust_pwr[ev.dom] = ev.limit_pwr;
             cap_valid[ev.dom] = 1;
             sust[ev.dom] = ev.set;
           end
@@ -268,12 +274,16 @@ package cur_lim_tb_pkg;
               wln = longint'(ev.value) * l * nw;
               h = (wln > r) ? wln - r : 0;
               if (h > 64'hFFFF_FFFF) h = 64'hFFFF_FFFF;
-              q = (nw == 0) ? 65535 : h / nw;
-              if (q > 65535) q = 65535;
+              q = (nw == 0) ? l : h / nw;
+              if (q >= l) begin
+                if (q > l) n_allow_limit++;
+                q = l;
+              end
               raw = (q * in.vcode[ev.dom] * PwrPerCurCode) >> 16;
               wr.kind = EvCapWrite;
               wr.dom = ev.dom;
               wr.cap = raw;
+              wr.limit_pwr = (l * in.vcode[ev.dom] * PwrPerCurCode) >> 16;
               wr.set = (q < l);
               schedule(cycle + CapWriteDelay, wr);
             end
@@ -288,10 +298,15 @@ package cur_lim_tb_pkg;
                 c = in.cap_max[ev.dom];
                 n_cap_max++;
               end
+              if (c > ev.limit_pwr) begin
+                c = ev.limit_pwr;
+                n_cap_limit++;
+              end
               if (ev.set) n_active++;
               sh.kind = EvCapShow;
               sh.dom = ev.dom;
               sh.cap = c;
+              sh.limit_pwr = ev.limit_pwr;
               sh.set = ev.set;
               schedule(cycle + 1, sh);
             end

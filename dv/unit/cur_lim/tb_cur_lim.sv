@@ -17,6 +17,7 @@ module tb_cur_lim;
   logic       [ND-1:0]   peak_thr;
   logic       [ND-1:0]   sust_active;
   pwr_t       [ND-1:0]   dom_cap;
+  pwr_t       [ND-1:0]   dom_sust_pwr;
   cur_t       [ND-1:0]   dom_cur;
 
   kpc_cur_lim #(
@@ -33,6 +34,7 @@ module tb_cur_lim;
       .peak_thr_o      (peak_thr),
       .sust_active_o   (sust_active),
       .dom_cap_o       (dom_cap),
+      .dom_sust_pwr_o  (dom_sust_pwr),
       .dom_cur_o       (dom_cur)
   );
 
@@ -71,6 +73,9 @@ module tb_cur_lim;
       if (check_caps && dom_cap[d] !== pwr_t'(model.cap_out(d, driven_cap_max[d])))
         fail($sformatf("dom_cap[%0d] %0d expected %0d", d, dom_cap[d],
                        model.cap_out(d, driven_cap_max[d])));
+      if (check_caps && dom_sust_pwr[d] !== pwr_t'(model.sust_pwr[d]))
+        fail($sformatf("dom_sust_pwr[%0d] %0d expected %0d", d, dom_sust_pwr[d],
+                       model.sust_pwr[d]));
       if (check_caps && sust_active[d] !== model.sust[d])
         fail($sformatf("sust_active[%0d] %b expected %b", d, sust_active[d], model.sust[d]));
     end
@@ -215,11 +220,62 @@ module tb_cur_lim;
         fail($sformatf("directed: first cap of domain %0d is %0d", d, dom_cap[d]));
     end
     idle(400);
-    // Headroom 2 * 1000 - 900 = 1100 units, 1100 * 200 * 5242 >> 16 = 17597
+    // Headroom 2 * 1000 - 900 = 1100 units, allowed only the limit of 1000 units,
+    // 1000 * 200 * 5242 >> 16 = 15997
     for (int d = 0; d < ND; d++) begin
-      if (dom_cap[d] != pwr_t'(17597) || sust_active[d])
-        fail($sformatf("directed: second cap of domain %0d is %0d", d, dom_cap[d]));
+      if (dom_cap[d] != pwr_t'(15997) || sust_active[d] || dom_sust_pwr[d] != pwr_t'(15997))
+        fail($sformatf("directed: second cap of domain %0d is %0d, limit power %0d", d,
+                       dom_cap[d], dom_sust_pwr[d]));
     end
+  endtask
+
+  // Two tenants of one domain at 1 V after idle: 20 A limit over 8 buckets, clamps 5 W and 40 W.
+  // The domain draws the power of its own cap in every bucket, and the average current over
+  // any 8 consecutive buckets must stay at or below the limit.
+  task automatic directed_borrow();
+    int unsigned drawn[$];
+    int unsigned sum;
+    int unsigned draw;
+    $display("phase: sustained allowance after idle");
+    win_left = 1000000;
+    in.est_valid = 0;
+    in.plat = 65535;
+    in.sust_window = 8;
+    in.bucket_windows = 1;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 200;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 1280;
+      in.cap_min[d] = 5120;
+      in.cap_max[d] = 40960;
+    end
+    do_reset(3);
+    window_cycles = 800;
+    bucket_every = 1;
+    window_count = 0;
+    win_left = 0;
+    idle(1);
+    // Idle for ten buckets
+    idle(10 * 800);
+    for (int b = 0; b < 24; b++) begin
+      // Wait for the caps of the last close, then draw their power over the four cores
+      idle(560);
+      for (int d = 0; d < ND; d++) set_domain_power(d, int'(dom_cap[d]) / 4);
+      idle(800 - 560 - 4 * ND);
+      draw = (25 * (int'(dom_cap[0]) / 4) * 4) / (2 * 200);
+      drawn.push_back(draw);
+      if (drawn.size() > 8) void'(drawn.pop_front());
+      sum = 0;
+      foreach (drawn[k]) sum += drawn[k];
+      if (dom_cap[0] > pwr_t'(20476))
+        fail($sformatf("borrow: cap %0d above the 20 A limit power 20476", dom_cap[0]));
+      if (dom_sust_pwr[0] != pwr_t'(20476))
+        fail($sformatf("borrow: limit power %0d, expected 20476", dom_sust_pwr[0]));
+      if (sum > 8 * 1280)
+        fail($sformatf("borrow: bucket %0d, 8-bucket average %0d above the limit 1280", b,
+                       sum / 8));
+    end
+    $display("progress: borrow case, last cap %0d, last 8-bucket current %0d", dom_cap[0], sum);
   endtask
 
   task automatic random_phase(int cycles);
@@ -370,6 +426,7 @@ module tb_cur_lim;
 
     directed();
     directed_sustained();
+    directed_borrow();
     $display("progress: directed done, %0d errors", errors);
 
     for (int phase = 0; phase < 9; phase++) begin
@@ -413,10 +470,13 @@ module tb_cur_lim;
     $display("coverage: closes %0d restarts %0d full ring %0d active %0d cap_min %0d cap_max %0d",
              model.n_closes, model.n_restart, model.n_full_ring, model.n_active,
              model.n_cap_min, model.n_cap_max);
+    $display("coverage: allowance at the limit %0d, cap at the limit power %0d",
+             model.n_allow_limit, model.n_cap_limit);
     if (model.n_rail_set == 0 || model.n_rail_clr == 0 || model.n_rail_hold == 0 ||
         model.n_rail_vzero == 0 || model.n_sock_set == 0 || model.n_sock_clr == 0 ||
         model.n_closes < 50 || model.n_restart < 2 || model.n_full_ring == 0 ||
-        model.n_active == 0 || model.n_cap_min == 0 || model.n_cap_max == 0)
+        model.n_active == 0 || model.n_cap_min == 0 || model.n_cap_max == 0 ||
+        model.n_cap_limit == 0 || model.n_allow_limit == 0)
       fail("a rule was never exercised");
 
     if (errors == 0) begin
