@@ -21,22 +21,20 @@ module kpc_cur_lim
 );
 
   localparam int unsigned ND = Cfg.NumDomains;
-  localparam int unsigned ScaledW = PwrCoreW + 5;
-  localparam int unsigned DomSumW = ScaledW + unsigned'($clog2(Cfg.CoresPerDomain));
 
-  cur_t     [ND-1:0]              peak_limit;
-  cur_t     [ND-1:0]              sust_limit;
-  pwr_t     [ND-1:0]              cap_min;
-  pwr_t     [ND-1:0]              cap_max;
-  vcode_t   [ND-1:0]              vcode;
-  logic     [ND-1:0][DomSumW-1:0] dom_p25;
-  logic     [ND-1:0]              rail_thr;
-  logic                           sock_thr;
-  logic                           sock_done;
-  logic                           cur_valid;
-  dom_idx_t                       cur_dom;
-  cur_t                           cur;
-  logic                           unused_tick;
+  cur_t     [ND-1:0] peak_limit;
+  cur_t     [ND-1:0] sust_limit;
+  pwr_t     [ND-1:0] cap_min;
+  pwr_t     [ND-1:0] cap_max;
+  vcode_t   [ND-1:0] vcode;
+  logic     [ND-1:0] rail_thr;
+  logic              eval_valid;
+  dom_idx_t          eval_dom;
+  cur_t              eval_cur;
+  logic              sock_thr;
+  logic              win_valid;
+  cur_t     [ND-1:0] win_cur;
+  logic              unused_tick;
 
   // Only the window and bucket strobes are used
   assign unused_tick = tick_i.period;
@@ -60,26 +58,26 @@ module kpc_cur_lim
       .plat_cur_limit_i(plat_cur_limit_i),
       .peak_hyst_i     (glob_i.peak_hyst),
       .thr_o           (rail_thr),
-      .dom_p25_o       (dom_p25)
+      .eval_valid_o    (eval_valid),
+      .eval_dom_o      (eval_dom),
+      .eval_cur_o      (eval_cur)
   );
 
   kpc_cur_lim_sock #(
-      .Cfg    (Cfg),
-      .DomSumW(DomSumW)
+      .Cfg(Cfg)
   ) u_sock (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .window_i        (tick_i.window),
-      .vcode_i         (vcode),
-      .dom_p25_i       (dom_p25),
+      .eval_valid_i    (eval_valid),
+      .eval_dom_i      (eval_dom),
+      .eval_cur_i      (eval_cur),
       .plat_cur_limit_i(plat_cur_limit_i),
       .peak_hyst_i     (glob_i.peak_hyst),
       .thr_o           (sock_thr),
       .dom_cur_o       (dom_cur_o),
-      .cur_valid_o     (cur_valid),
-      .cur_dom_o       (cur_dom),
-      .cur_o           (cur),
-      .done_o          (sock_done)
+      .win_valid_o     (win_valid),
+      .win_cur_o       (win_cur)
   );
 
   kpc_cur_lim_sust #(
@@ -88,10 +86,8 @@ module kpc_cur_lim
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .bucket_i        (tick_i.bucket),
-      .cur_valid_i     (cur_valid),
-      .cur_dom_i       (cur_dom),
-      .cur_i           (cur),
-      .win_done_i      (sock_done),
+      .cur_valid_i     (win_valid),
+      .cur_i           (win_cur),
       .sust_window_i   (glob_i.sust_window),
       .bucket_windows_i(glob_i.bucket_windows),
       .sust_limit_i    (sust_limit),

@@ -3,38 +3,61 @@
 module kpc_cur_lim_rail
   import kpc_pkg::*;
 #(
-    parameter kpc_cfg_t Cfg = KpcDefaultCfg,
-    localparam int unsigned ScaledW = PwrCoreW + 5,
-    localparam int unsigned DomSumW = ScaledW + unsigned'($clog2(Cfg.CoresPerDomain))
+    parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  est_rec_t                                   est_i,
-    input  cur_t     [Cfg.NumDomains-1:0]              peak_limit_i,
-    input  vcode_t   [Cfg.NumDomains-1:0]              vcode_i,
-    input  cur_t                                       plat_cur_limit_i,
-    input  cur_t                                       peak_hyst_i,
-    output logic     [Cfg.NumDomains-1:0]              thr_o,
-    output logic     [Cfg.NumDomains-1:0][DomSumW-1:0] dom_p25_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  est_rec_t                      est_i,
+    input  cur_t     [Cfg.NumDomains-1:0] peak_limit_i,
+    input  vcode_t   [Cfg.NumDomains-1:0] vcode_i,
+    input  cur_t                          plat_cur_limit_i,
+    input  cur_t                          peak_hyst_i,
+    output logic     [Cfg.NumDomains-1:0] thr_o,
+    output logic                          eval_valid_o,
+    output dom_idx_t                      eval_dom_o,
+    output cur_t                          eval_cur_o
 );
 
   localparam int unsigned NC = Cfg.NumCores;
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned CPD = Cfg.CoresPerDomain;
   localparam int unsigned DomShift = unsigned'($clog2(CPD));
-  localparam int unsigned HalfCores = CPD / 2;
-  localparam int unsigned HalfW = ScaledW + unsigned'($clog2(CPD - HalfCores + 1));
+  localparam int unsigned ScaledW = PwrCoreW + 5;
+  localparam int unsigned DomSumW = ScaledW + DomShift;
   localparam int unsigned ProdW = CurW + VcodeW;
   localparam int unsigned CmpW = ProdW + 1;
+  localparam int unsigned NumCodes = 1 << VcodeW;
+  // 25 P / (2 v) is floor(25 P * ceil(2^32 / (2 v)) / 2^32) for every 23-bit 25 P
+  // and every code, so one multiply gives the exact quotient
+  localparam int unsigned RecipShift = 32;
+  localparam int unsigned CurRecipW = RecipShift;
+  localparam int unsigned QuotProdW = DomSumW + CurRecipW;
+  localparam int unsigned QuotW = QuotProdW - RecipShift;
 
   typedef logic [ScaledW-1:0] scaled_t;
   typedef logic [DomSumW-1:0] dom_sum_t;
-  typedef logic [HalfW-1:0] half_t;
   typedef logic [ProdW-1:0] prod_t;
+  typedef logic [CurRecipW-1:0] cur_recip_t;
+  typedef logic [QuotProdW-1:0] quot_prod_t;
+  typedef logic [QuotW-1:0] quot_t;
+  typedef cur_recip_t [NumCodes-1:0] recip_table_t;
+
+  // Reciprocal table, ceil(2^31 / v), 0 for code 0
+  function automatic recip_table_t recip_table();
+    recip_table_t table_value;
+    longint unsigned one;
+    one = longint'(1) << (RecipShift - 1);
+    table_value[0] = '0;
+    for (int unsigned code = 1; code < NumCodes; code++) begin
+      table_value[code] = cur_recip_t'((one + longint'(code) - 1) / longint'(code));
+    end
+    return table_value;
+  endfunction
+
+  localparam recip_table_t CurPerPwr = recip_table();
 
   // Latest core totals, pre-scaled by 25
   scaled_t     [NC-1:0] core_p25_q;
-  dom_sum_t    [ND-1:0] dom_p25_q;
   logic        [ND-1:0] thr_q;
 
   // Stage 1: record registered
@@ -44,33 +67,36 @@ module kpc_cur_lim_rail
   cur_t                 s1_hyst_q;
   vcode_t               s1_vcode_q;
 
-  // Stage 2: half sums and limit products
+  // Stage 2: domain power, limit products and reciprocal
   logic                 s2_valid_q;
   dom_idx_t             s2_dom_q;
-  half_t                s2_lo_q;
-  half_t                s2_hi_q;
+  dom_sum_t             s2_p25_q;
   prod_t                s2_limit_q;
   prod_t                s2_hyst_q;
-  logic                 s2_vzero_q;
+  vcode_t               s2_vcode_q;
+  cur_recip_t           s2_recip_q;
 
-  // Stage 3: domain power and release product
+  // Stage 3: compare operands and the domain current
   logic                 s3_valid_q;
   dom_idx_t             s3_dom_q;
   dom_sum_t             s3_p25_q;
   prod_t                s3_limit_q;
   prod_t                s3_release_q;
   logic                 s3_vzero_q;
+  cur_t                 s3_cur_q;
 
   dom_idx_t             rec_dom;
   scaled_t              rec_p25;
   cur_t                 rec_limit;
-  half_t                lo_sum;
-  half_t                hi_sum;
   dom_sum_t             p25_sum;
   prod_t                release_prod;
+  quot_prod_t           quot_prod;
+  quot_t                quot;
+  cur_t                 dom_cur;
   logic                 over;
   logic                 under;
   logic                 unused_dyn;
+  logic                 unused_quot_frac;
   int unsigned          dom_base;
 
   // Decode the record, the dynamic part is not used
@@ -101,17 +127,12 @@ module kpc_cur_lim_rail
     end
   end
 
-  // Sum the two halves of the domain
+  // Sum the cores of the domain
   always_comb begin
     dom_base = CPD * unsigned'(int'(s1_dom_q));
-    lo_sum   = '0;
-    hi_sum   = '0;
+    p25_sum  = '0;
     for (int unsigned j = 0; j < CPD; j++) begin
-      if (j < HalfCores) begin
-        lo_sum = lo_sum + half_t'(core_p25_q[dom_base+j]);
-      end else begin
-        hi_sum = hi_sum + half_t'(core_p25_q[dom_base+j]);
-      end
+      p25_sum = p25_sum + dom_sum_t'(core_p25_q[dom_base+j]);
     end
   end
 
@@ -119,46 +140,51 @@ module kpc_cur_lim_rail
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_dom_q   <= '0;
-      s2_lo_q    <= '0;
-      s2_hi_q    <= '0;
+      s2_p25_q   <= '0;
       s2_limit_q <= '0;
       s2_hyst_q  <= '0;
-      s2_vzero_q <= 1'b0;
+      s2_vcode_q <= '0;
+      s2_recip_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
         s2_dom_q   <= s1_dom_q;
-        s2_lo_q    <= lo_sum;
-        s2_hi_q    <= hi_sum;
+        s2_p25_q   <= p25_sum;
         s2_limit_q <= prod_t'(s1_limit_q) * prod_t'(s1_vcode_q);
         s2_hyst_q  <= prod_t'(s1_hyst_q) * prod_t'(s1_vcode_q);
-        s2_vzero_q <= (s1_vcode_q == '0);
+        s2_vcode_q <= s1_vcode_q;
+        s2_recip_q <= CurPerPwr[s1_vcode_q];
       end
     end
   end
 
-  // Add the halves, release product saturates at zero
-  assign p25_sum = dom_sum_t'(s2_lo_q) + dom_sum_t'(s2_hi_q);
+  // Release product saturates at zero
   assign release_prod = (s2_limit_q > s2_hyst_q) ? s2_limit_q - s2_hyst_q : '0;
+
+  // Divide by the code through its reciprocal, then saturate
+  assign quot_prod = quot_prod_t'(s2_p25_q) * quot_prod_t'(s2_recip_q);
+  assign quot = quot_prod[QuotProdW-1:RecipShift];
+  assign unused_quot_frac = ^quot_prod[RecipShift-1:0];
+  assign dom_cur = (quot > quot_t'({CurW{1'b1}})) ? '1 : cur_t'(quot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dom_p25_q    <= '0;
       s3_valid_q   <= 1'b0;
       s3_dom_q     <= '0;
       s3_p25_q     <= '0;
       s3_limit_q   <= '0;
       s3_release_q <= '0;
       s3_vzero_q   <= 1'b0;
+      s3_cur_q     <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
-        dom_p25_q[s2_dom_q] <= p25_sum;
-        s3_dom_q            <= s2_dom_q;
-        s3_p25_q            <= p25_sum;
-        s3_limit_q          <= s2_limit_q;
-        s3_release_q        <= release_prod;
-        s3_vzero_q          <= s2_vzero_q;
+        s3_dom_q     <= s2_dom_q;
+        s3_p25_q     <= s2_p25_q;
+        s3_limit_q   <= s2_limit_q;
+        s3_release_q <= release_prod;
+        s3_vzero_q   <= (s2_vcode_q == '0);
+        s3_cur_q     <= dom_cur;
       end
     end
   end
@@ -179,8 +205,10 @@ module kpc_cur_lim_rail
     end
   end
 
-  assign thr_o     = thr_q;
-  assign dom_p25_o = dom_p25_q;
+  assign thr_o        = thr_q;
+  assign eval_valid_o = s3_valid_q;
+  assign eval_dom_o   = s3_dom_q;
+  assign eval_cur_o   = s3_cur_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -189,6 +217,8 @@ module kpc_cur_lim_rail
     else $error("kpc_cur_lim_rail: cores per domain must be a power of two");
     assert (DomSumW <= CmpW)
     else $error("kpc_cur_lim_rail: domain power wider than the compare");
+    assert (DomSumW + VcodeW + 1 <= RecipShift)
+    else $error("kpc_cur_lim_rail: reciprocal too short for an exact quotient");
   end
 
   a_core_range :
@@ -201,6 +231,22 @@ module kpc_cur_lim_rail
 
   a_set_clear_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> !(over && under));
+
+  // The current is the floor of 25 P / (2 v) below saturation, 0 without a voltage
+  a_current_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s2_vcode_q != '0 && dom_cur != '1 |->
+      longint'(dom_cur) * 2 * longint'(s2_vcode_q) <= longint'(s2_p25_q) &&
+      longint'(s2_p25_q) < (longint'(dom_cur) + 1) * 2 * longint'(s2_vcode_q));
+
+  a_current_saturated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s2_vcode_q != '0 && dom_cur == '1 |->
+      longint'(s2_p25_q) >= longint'(dom_cur) * 2 * longint'(s2_vcode_q));
+
+  a_current_no_voltage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s2_vcode_q == '0 |-> dom_cur == '0);
 `endif
 
 endmodule

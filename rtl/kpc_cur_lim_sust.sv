@@ -5,22 +5,20 @@ module kpc_cur_lim_sust
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          bucket_i,
-    input  logic                          cur_valid_i,
-    input  dom_idx_t                      cur_dom_i,
-    input  cur_t                          cur_i,
-    input  logic                          win_done_i,
-    input  logic     [               6:0] sust_window_i,
-    input  logic     [              15:0] bucket_windows_i,
-    input  cur_t     [Cfg.NumDomains-1:0] sust_limit_i,
-    input  pwr_t     [Cfg.NumDomains-1:0] cap_min_i,
-    input  pwr_t     [Cfg.NumDomains-1:0] cap_max_i,
-    input  vcode_t   [Cfg.NumDomains-1:0] vcode_i,
-    output pwr_t     [Cfg.NumDomains-1:0] dom_cap_o,
-    output pwr_t     [Cfg.NumDomains-1:0] dom_sust_pwr_o,
-    output logic     [Cfg.NumDomains-1:0] sust_active_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        bucket_i,
+    input  logic                        cur_valid_i,
+    input  cur_t   [Cfg.NumDomains-1:0] cur_i,
+    input  logic   [               6:0] sust_window_i,
+    input  logic   [              15:0] bucket_windows_i,
+    input  cur_t   [Cfg.NumDomains-1:0] sust_limit_i,
+    input  pwr_t   [Cfg.NumDomains-1:0] cap_min_i,
+    input  pwr_t   [Cfg.NumDomains-1:0] cap_max_i,
+    input  vcode_t [Cfg.NumDomains-1:0] vcode_i,
+    output pwr_t   [Cfg.NumDomains-1:0] dom_cap_o,
+    output pwr_t   [Cfg.NumDomains-1:0] dom_sust_pwr_o,
+    output logic   [Cfg.NumDomains-1:0] sust_active_o
 );
 
   localparam int unsigned ND = Cfg.NumDomains;
@@ -65,6 +63,7 @@ module kpc_cur_lim_sust
   // Bucket accumulators
   bucket_t     [        ND-1:0] acc_q;
   logic                         bucket_pend_q;
+  logic                         win_done_q;
 
   // Ring state
   ring_state_e                  ring_state_q;
@@ -109,8 +108,8 @@ module kpc_cur_lim_sust
   logic                         ram_req;
   logic                         ram_we;
   addr_t                        ram_addr;
-  bucket_t                      acc_sum;
-  logic                         acc_carry;
+  bucket_t     [        ND-1:0] acc_sum;
+  logic        [        ND-1:0] acc_carry;
   bucket_t                      old_bucket;
   run_t                         run_next;
   ring_count_t                  next_eff;
@@ -126,14 +125,18 @@ module kpc_cur_lim_sust
   pwr_t                         cap_hi;
   pwr_t                         cap_next;
 
-  // Accumulate each window current into its bucket, saturating
-  assign {acc_carry, acc_sum} = {1'b0, acc_q[cur_dom_i]} + (BucketW + 1)'(cur_i);
+  // Accumulate each window's currents into the bucket, saturating
+  for (genvar d = 0; d < ND; d++) begin : g_acc
+    assign {acc_carry[d], acc_sum[d]} = {1'b0, acc_q[d]} + (BucketW + 1)'(cur_i[d]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q         <= '0;
       bucket_pend_q <= 1'b0;
+      win_done_q    <= 1'b0;
     end else begin
+      win_done_q <= cur_valid_i;
       if (bucket_i) begin
         bucket_pend_q <= 1'b1;
       end else if (close) begin
@@ -142,13 +145,15 @@ module kpc_cur_lim_sust
       if (ring_done_q) begin
         acc_q <= '0;
       end else if (cur_valid_i) begin
-        acc_q[cur_dom_i] <= acc_carry ? '1 : acc_sum;
+        for (int unsigned d = 0; d < ND; d++) begin
+          acc_q[d] <= acc_carry[d] ? '1 : acc_sum[d];
+        end
       end
     end
   end
 
-  // Close a bucket when the check of its last window has finished
-  assign close = (ring_state_q == RingIdle) && win_done_i && bucket_pend_q;
+  // Close a bucket in the cycle after its last window was added
+  assign close = (ring_state_q == RingIdle) && win_done_q && bucket_pend_q;
   always_comb begin
     new_window = ring_count_t'(sust_window_i);
     if (new_window == '0) begin

@@ -4,11 +4,12 @@ Current limits
 ``kpc_cur_lim`` keeps every rail and the socket inside their current limits.
 It runs two checks on the estimate stream of ``kpc_pwr_est``. The rail check
 recomputes a domain's power whenever an estimate record of one of its cores
-arrives and compares it with the domain's peak current limit at the domain
-voltage, without a divider. The socket check converts each domain's power to
-a current once per window through one shared restoring divider and compares
-the sum of the eight rail currents with the platform current limit. Either
-check raises the domain's peak-throttle flag ``peak_thr_o[d]``, which
+arrives, compares it with the domain's peak current limit at the domain
+voltage, and forms the domain's current with one multiply by a reciprocal.
+The socket check keeps the latest current of every domain and compares
+their sum with the platform current limit at every rail evaluation, in the
+same cycle as the rail compare. Either check raises the domain's
+peak-throttle flag ``peak_thr_o[d]``, which
 ``kpc_ramp_lim``, ``kpc_pi``, ``kpc_dvfs_seq`` and ``kpc_telem`` use as a
 level.
 
@@ -21,7 +22,8 @@ never above the sustained limit itself.
 Every register of the unit is reset by the active-low asynchronous block
 reset, and the unit has no other reset. After reset every flag is 0, every
 latest core total, domain power, bucket sum and running sum is 0, the ring
-is empty, every ``dom_cur_o`` is 0 and both dividers are idle. A record on
+is empty, every domain current and ``dom_cur_o`` is 0 and the cap divider is
+idle. A record on
 ``est_i`` in the first cycle after reset is accepted normally.
 
 Ports
@@ -36,9 +38,8 @@ Ports
      - Use
    * - ``tick_i``
      - in
-     - ``window`` starts the socket check of the window that ends in that
-       cycle. ``bucket`` closes the sustained-current bucket. ``period`` is
-       not used.
+     - ``window`` ends a window for the window currents. ``bucket`` closes
+       the sustained-current bucket. ``period`` is not used.
    * - ``glob_i``
      - in
      - Fields read: ``peak_hyst``, ``sust_window``, ``bucket_windows``.
@@ -72,8 +73,8 @@ Ports
        voltage, 24 bits, 2^-10 W, rounded down. Updated with the cap. Reset 0.
    * - ``dom_cur_o[d]``
      - out
-     - Current of domain ``d`` in the last completed socket check, 16 bits,
-       2^-6 A. Reset 0.
+     - Window current of domain ``d`` in the last window, 16 bits, 2^-6 A
+       (see Socket check). Reset 0.
 
 Units
 -----
@@ -81,11 +82,13 @@ Units
 Power is in units of 2^-10 W, current in units of 2^-6 A, and a voltage code
 ``v`` stands for ``0.005 * v`` V. A current ``I`` at code ``v`` therefore
 corresponds to the power ``I * v * 0.08`` in power units, because
-``2^-6 * 0.005 * 2^10 = 0.08 = 2/25``. The rail and socket checks never
-round this factor. Each of their compares multiplies the power side by 25
-and the current side by 2 and compares the integers exactly. Only the
-sustained cap converts a current back to power, with the rounded factor
-given there.
+``2^-6 * 0.005 * 2^10 = 0.08 = 2/25``. The checks never round this factor.
+The rail compare multiplies the power side by 25 and the current side by 2
+and compares the integers exactly. The domain current is the floor of
+``25 * P / (2 * v)``, formed as ``floor(25 * P * ceil(2^31 / v) / 2^32)``
+from a 256-entry constant table, which is exact for every 23-bit ``25 * P``
+and every code. Only the sustained cap converts a current back to power,
+with the rounded factor given there.
 
 Core ``c`` belongs to domain ``d = c / 4``. ``T[c]`` is the ``total`` field
 of the latest record of core ``c`` (0 after reset), and the domain power is
@@ -120,6 +123,9 @@ in ``d``. Cycle 0 below is the cycle in which ``est_i.valid`` is high.
      - ``25 * P <= 2 * M * v``
    * - Flag, in cycle 4
      - 1 if set, 0 if clear, otherwise unchanged
+   * - Domain current ``C[d]``
+     - ``min(floor(25 * P / (2 * v)), 65535)``, and 0 when ``v = 0``. It
+       replaces the domain's current for the socket check in cycle 3
 
 The flag is therefore raised exactly when the domain power exceeds the
 effective limit times the domain voltage, and it is released by an
@@ -148,8 +154,9 @@ Socket check
 ------------
 
 The platform current limit also bounds the socket, the sum of the eight
-rail currents. Let cycle ``s`` be a cycle in which ``tick_i.window`` is
-high. The check of the window that ends at ``s`` works on one snapshot.
+rail currents. The unit keeps the current ``C[d]`` of each domain's latest
+rail evaluation (0 after reset, and 0 while the domain has had no record).
+Every rail evaluation of a record in cycle 0 also evaluates the socket.
 
 .. list-table::
    :header-rows: 1
@@ -157,39 +164,35 @@ high. The check of the window that ends at ``s`` works on one snapshot.
 
    * - Quantity
      - Value
-   * - Snapshot power ``P[d]``
-     - Domain power including every record on ``est_i`` in cycles up to and
-       including ``s``, and no later record
-   * - Snapshot code ``v[d]``
-     - ``dom_state_i[d].vcode`` in cycle ``s``
-   * - Domain current ``C[d]``
-     - ``min(floor(25 * P[d] / (2 * v[d])), 65535)``, and 0 when
-       ``v[d] = 0``
    * - Socket current ``S``
-     - ``C[0] + ... + C[7]`` (19 bits)
+     - ``C[0] + ... + C[7]`` with the ``C`` of this evaluation and of every
+       earlier one (19 bits, never saturates)
    * - Limit ``L``
-     - ``plat_cur_limit_i`` in cycle ``s+197``
+     - ``plat_cur_limit_i`` in cycle 3
    * - Release limit ``M``
-     - ``L - peak_hyst`` if ``L > peak_hyst``, otherwise 0
+     - ``L - peak_hyst`` if ``L > peak_hyst``, otherwise 0 (``peak_hyst``
+       read in cycle 3)
    * - Set
      - ``S > L``
    * - Clear
      - ``S <= M``
-   * - Socket flag, in cycle ``s+198``
+   * - Socket flag, in cycle 4
      - 1 if set, 0 if clear, otherwise unchanged
 
 The socket flag drives ``peak_thr_o`` of every domain. It changes only at
-cycle ``s+198`` of some window, so a socket violation throttles every domain
-198 cycles after the end of the violating window, inside the one window plus
-4 cycles that the specification allows (the window is at least 200 cycles).
+evaluations, so a record that pushes the socket over its limit throttles
+every domain in cycle 4, the same cycle in which a rail that it pushes over
+its own limit is throttled. Evaluations of a domain with code 0 give
+``C = 0`` and still evaluate the socket.
 
-The currents are floored by the divider, so ``C[d]`` is the domain current
-rounded down. ``C[d]`` is the exact quotient, not an estimate, and the
-socket compare uses no other rounding.
-
-The domains share one restoring divider with a 23-bit dividend
-(``25 * P[d]``) and the 8-bit code as divisor. Each division takes 24
-cycles, and the domains are divided in index order, back to back.
+Let cycle ``s`` be a cycle in which ``tick_i.window`` is high. The window
+current ``Cw[d]`` of the window that ends at ``s`` is ``C[d]`` after every
+record on ``est_i`` in cycles up to and including ``s``, and no later record.
+Each record's power is taken with the code of that record's own cycle. The
+socket current of the window is ``Sw = Cw[0] + ... + Cw[7]``, the ``S`` of
+the window's last evaluation (or of an earlier window, if the window has no
+record). A window with ``Sw > L`` therefore has its flag set by cycle
+``s + 4`` at the latest, with ``L`` of the last evaluation's cycle 3.
 
 .. list-table::
    :header-rows: 1
@@ -197,35 +200,26 @@ cycles, and the domains are divided in index order, back to back.
 
    * - Step
      - Cycle
-   * - Snapshot power and code captured
-     - ``s`` (power is read from the rail pipeline in ``s+3``)
-   * - Division of domain ``d`` starts
-     - ``s + 4 + 24 * d``
-   * - ``dom_cur_o[d]`` shows ``C[d]``
-     - ``s + 29 + 24 * d`` (``s+197`` for domain 7)
-   * - Socket compare
-     - ``s + 197``
-   * - Socket flag visible
-     - ``s + 198``
+   * - Window currents added to the open bucket
+     - ``s + 4``
+   * - ``dom_cur_o[d]`` shows ``Cw[d]``
+     - from ``s + 5`` until the next window's ``s + 5``
 
-``dom_cur_o`` keeps each domain's last current until its next division
-ends. The sequence is finished 198 cycles after the strobe, before the next
-window strobe. If a window strobe arrived while a check was still running
-(a window shorter than 198 cycles, which the register file refuses), the new
-strobe would be ignored, and an assertion reports it.
+Window strobes may come in any cycles. The register file keeps windows at
+least 200 cycles long.
 
 Sustained limit
 ---------------
 
-Each bucket holds, per domain, the sum of the currents ``C[d]`` of the
-socket checks of its windows (32 bits, saturating at ``2^32 - 1``). A bucket
+Each bucket holds, per domain, the sum of the window currents ``Cw[d]`` of
+its windows (32 bits, saturating at ``2^32 - 1``). A bucket
 contains the windows whose strobes come after the previous bucket strobe, up
 to and including its own bucket strobe. The first bucket after reset starts
 at reset.
 
 Let ``s`` be the window strobe that carries ``tick_i.bucket``. The bucket is
-closed in cycle ``c = s + 197``, when the socket check of that window has
-added its last current. The close writes the bucket into the ring and
+closed in cycle ``c = s + 5``, the cycle after the currents of that window
+were added. The close writes the bucket into the ring and
 updates a running sum per domain.
 
 .. list-table::
@@ -278,7 +272,7 @@ computation of domain ``d`` starts in cycle ``a = c + 12 + 39*d`` and reads
      - ``Q < L``
    * - Visible on ``dom_cap_o[d]``, ``dom_sust_pwr_o[d]`` (``PL``) and
        ``sust_active_o[d]``
-     - from cycle ``a + 39 = s + 248 + 39*d``, held until the next bucket
+     - from cycle ``a + 39 = s + 56 + 39*d``, held until the next bucket
 
 ``Q`` is the average current per window that the domain may draw in the
 next bucket. It is the headroom that keeps the average over that bucket and
@@ -325,35 +319,34 @@ Collisions
    * - Case
      - Outcome
    * - Record on ``est_i`` in the window-strobe cycle ``s``
-     - Counted in the window that ends at ``s``, both in the snapshot and in
-       its own rail evaluation
+     - Counted in the window that ends at ``s``, both in its window currents
+       and in its own rail and socket evaluation
    * - Record in cycle ``s+1`` or later
      - Counted in the next window only
-   * - Domains ready for the divider together
-     - Never happens. All eight domains are captured at the strobe and are
-       divided one after another in index order
+   * - Records in consecutive cycles
+     - Evaluated in order, one per cycle. Each evaluation sees the totals
+       and currents of every earlier record
    * - Rail flag and socket flag of one domain
      - Independent. ``peak_thr_o[d]`` is high while either is 1, and each
        clears by its own rule
-   * - Rail evaluation while the socket check runs
-     - Independent. The rail pipeline and the divider share no state
-       beyond the domain power, which the snapshot has copied
-   * - Voltage code change while a check runs
-     - The socket check keeps the code of cycle ``s``. A rail evaluation
-       uses the code of its record's cycle
+   * - Voltage code change between records
+     - Each evaluation uses the code of its record's cycle. A window
+       current keeps the code of the domain's latest record, even if the
+       code changed before the strobe
    * - Bucket close and the next window's currents
      - Never overlap. The close ends 11 cycles after the close cycle ``c``,
-       and the first current of the next window arrives 28 cycles after the
-       next strobe
+       and the next window's currents are added at least 200 cycles later
    * - ``sust_window`` written between closes
      - Takes effect at the next close, which restarts the ring
 
 Assertions
 ----------
 
-The unit asserts that neither divider is started while busy, that a
-window strobe never arrives while a socket check runs, that no window
-current arrives while a bucket is being closed, that the bucket leaving the
+The unit asserts that each domain current is the exact quotient (or 65535
+when it saturates), that the socket sum equals the sum of the latest domain
+currents, that a socket sum above the limit sets the flag, that the cap
+divider is never started while busy, that no window current arrives while a
+bucket is being closed, that the bucket leaving the
 running sum is never larger than the sum, that ``Q`` never exceeds ``L``,
 that every cap lies between ``cap_min`` and the lower of ``cap_max`` and
 ``PL``, and that ``peak_thr_o`` is the OR of the rail and socket flags.

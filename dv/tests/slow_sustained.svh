@@ -17,6 +17,7 @@ class slow_sustained extends pwr_test_base;
 
   // Estimate and bucket model
   longint unsigned total[MaxCores];
+  longint unsigned latest_cur[MaxDomains];
   longint unsigned bucket[MaxDomains];
   longint unsigned ring[RingDepth][MaxDomains];
   int unsigned ring_head = 0;
@@ -40,8 +41,10 @@ class slow_sustained extends pwr_test_base;
   longint unsigned last_q[MaxDomains];
   longint unsigned exp_lo[MaxDomains];
   longint unsigned exp_hi[MaxDomains];
+  longint unsigned exp_pl[MaxDomains];
   longint unsigned next_lo[MaxDomains];
   longint unsigned next_hi[MaxDomains];
+  longint unsigned next_pl[MaxDomains];
   bit writing = 1'b0;
 
   // Figures
@@ -57,6 +60,7 @@ class slow_sustained extends pwr_test_base;
       cap_min[d] = 0;
       cap_max[d] = 24'hFFFFFF;
       bucket[d] = 0;
+      latest_cur[d] = 0;
       have_cap[d] = 1'b0;
       next_pending[d] = 1'b0;
       pass_pending[d] = 1'b0;
@@ -71,7 +75,7 @@ class slow_sustained extends pwr_test_base;
     return s;
   endfunction
 
-  // Close a bucket into the ring, as of cycle s + 197
+  // Close a bucket into the ring, as of cycle s + 5
   function void close_bucket(longint unsigned s);
     int unsigned w_reg = (sust_window == 0) ? 1 : ((sust_window > 64) ? 64 : sust_window);
     int unsigned n, keep;
@@ -106,12 +110,14 @@ class slow_sustained extends pwr_test_base;
     longint unsigned nw = bucket_windows;
     longint unsigned v = p.dom_state[d].vcode;
     longint signed   h = longint'(avg_len) * longint'(l) * longint'(nw) - longint'(run_sum[d]);
-    longint unsigned q, pw, cap;
+    longint unsigned q, pw, pl, cap;
     if (h < 0) h = 0;
     if (h > longint'(Sat32)) h = longint'(Sat32);
-    q = (nw == 0) ? 65535 : longint'(h) / nw;
-    if (q > 65535) q = 65535;
+    // The allowance never exceeds the limit itself
+    q = (nw == 0) ? l : longint'(h) / nw;
+    if (q > l) q = l;
     pw  = (q * v * 5242) >> 16;
+    pl  = (l * v * 5242) >> 16;
     cap = pw;
     if (cap < cap_min[d]) begin
       cap = cap_min[d];
@@ -121,9 +127,11 @@ class slow_sustained extends pwr_test_base;
       cap = cap_max[d];
       clamp_max++;
     end
+    if (cap > pl) cap = pl;
     next_cap[d] = cap;
     next_lo[d] = cap_min[d];
     next_hi[d] = cap_max[d];
+    next_pl[d] = pl;
     next_active[d] = (q < l);
     next_at[d] = a + 39;
     next_pending[d] = 1'b1;
@@ -131,16 +139,20 @@ class slow_sustained extends pwr_test_base;
   endfunction
 
   virtual function void on_cycle(longint unsigned t);
-    // Latest totals, the record of the strobe cycle included
-    if (p.est.valid && p.est.core < MaxCores) total[p.est.core] = p.est.total;
+    // Latest totals and domain currents at each record's code, the record of
+    // the strobe cycle included
+    if (p.est.valid && p.est.core < MaxCores) begin
+      int unsigned d = p.est.core / 4;
+      longint unsigned v = p.dom_state[d].vcode;
+      total[p.est.core] = p.est.total;
+      latest_cur[d] = (v == 0) ? 0 : (25 * dom_power(d)) / (2 * v);
+      if (latest_cur[d] > 65535) latest_cur[d] = 65535;
+    end
 
     // Window currents into the open bucket
     if (p.tick.window) begin
       foreach (bucket[d]) begin
-        longint unsigned v = p.dom_state[d].vcode;
-        longint unsigned cur = (v == 0) ? 0 : (25 * dom_power(d)) / (2 * v);
-        if (cur > 65535) cur = 65535;
-        bucket[d] += cur;
+        bucket[d] += latest_cur[d];
         if (bucket[d] > Sat32) bucket[d] = Sat32;
       end
       if (p.tick.bucket) close_bucket(t);
@@ -148,7 +160,7 @@ class slow_sustained extends pwr_test_base;
 
     // Cap of each domain in its own slot
     foreach (pass_pending[d]) begin
-      if (pass_pending[d] && t == close_strobe + 197 + 12 + 39 * d) begin
+      if (pass_pending[d] && t == close_strobe + 5 + 12 + 39 * d) begin
         domain_cap(d, t);
         pass_pending[d] = 1'b0;
       end
@@ -157,6 +169,7 @@ class slow_sustained extends pwr_test_base;
         exp_active[d] = next_active[d];
         exp_lo[d] = next_lo[d];
         exp_hi[d] = next_hi[d];
+        exp_pl[d] = next_pl[d];
         have_cap[d] = 1'b1;
         next_pending[d] = 1'b0;
       end
@@ -175,16 +188,17 @@ class slow_sustained extends pwr_test_base;
               want,
               have_cap[d] ? "" : " (CAP_MAX before the first cap)"
               ));
-        if (have_cap[d])
-          check(seen >= ((exp_lo[d] < exp_hi[d]) ? exp_lo[d] : exp_hi[d]) && seen <= exp_hi[d],
-                $sformatf(
+        if (have_cap[d]) begin
+          longint unsigned top = (exp_hi[d] < exp_pl[d]) ? exp_hi[d] : exp_pl[d];
+          check(seen >= ((exp_lo[d] < top) ? exp_lo[d] : top) && seen <= top, $sformatf(
                 "cycle %0d: domain %0d cap %0d outside [%0d, %0d] of its computation",
                 t,
                 d,
                 seen,
                 exp_lo[d],
-                exp_hi[d]
+                top
                 ));
+        end
       end
     cycles_checked++;
     if (env.vif.irq === 1'b1) irq_seen = 1'b1;
@@ -223,7 +237,7 @@ class slow_sustained extends pwr_test_base;
   task automatic next_bucket();
     int unsigned n = closes;
     while (closes == n) @(posedge env.vif.clk);
-    while (env.vif.cycle < close_strobe + 248 + 39 * MaxDomains + 20) @(posedge env.vif.clk);
+    while (env.vif.cycle < close_strobe + 56 + 39 * MaxDomains + 20) @(posedge env.vif.clk);
   endtask
 
   task automatic dom_wr(int unsigned d, logic [15:0] offset, longint unsigned value);

@@ -10,9 +10,8 @@ package cur_lim_tb_pkg;
 
   // Fixed latencies of the specification, counted from the triggering cycle
   localparam int RailLatency = 4;
-  localparam int CurLatency0 = 29;
-  localparam int CurStep = 24;
-  localparam int CompareCycle = 197;
+  localparam int SockEvalDelay = 3;
+  localparam int WinDelay = 4;
   localparam int CapStartDelay = 12;
   localparam int CapStep = 39;
   localparam int CapWriteDelay = 38;
@@ -41,7 +40,9 @@ package cur_lim_tb_pkg;
     EvRail,
     EvCur,
     EvSock,
-    EvCompare,
+    EvSockEval,
+    EvWin,
+    EvClose,
     EvCapStart,
     EvCapWrite,
     EvCapShow
@@ -71,8 +72,7 @@ package cur_lim_tb_pkg;
     // Internal state
     int total[NC];
     longint unsigned cycle;
-    longint unsigned busy_until;
-    bit busy;
+    longint unsigned live_cur[ND];
     longint unsigned snap_cur[ND];
     longint unsigned acc[ND];
     bit bucket_pend;
@@ -110,11 +110,11 @@ package cur_lim_tb_pkg;
         sust[d] = 0;
         acc[d] = 0;
         snap_cur[d] = 0;
+        live_cur[d] = 0;
       end
       foreach (total[c]) total[c] = 0;
       sock = 0;
       cycle = 0;
-      busy = 0;
       bucket_pend = 0;
       bucket_val.delete();
       window_used = 0;
@@ -184,6 +184,27 @@ package cur_lim_tb_pkg;
         p = dom_power(d);
         lim = (in.peak_limit[d] < in.plat) ? in.peak_limit[d] : in.plat;
         rel = (lim > in.hyst) ? lim - in.hyst : 0;
+        // Domain current at the record's code, and the socket sum with it
+        begin
+          longint unsigned c;
+          longint unsigned sum;
+          ev_t se;
+          if (in.vcode[d] == 0) begin
+            c = 0;
+          end else begin
+            c = (25 * p) / (2 * in.vcode[d]);
+            if (c > 65535) begin
+              c = 65535;
+              n_cur_sat++;
+            end
+          end
+          live_cur[d] = c;
+          sum = 0;
+          foreach (live_cur[k]) sum += live_cur[k];
+          se.kind = EvSockEval;
+          se.cap = sum;
+          schedule(cycle + SockEvalDelay, se);
+        end
         ev.kind = EvRail;
         ev.dom = d;
         if (in.vcode[d] == 0) begin
@@ -200,35 +221,12 @@ package cur_lim_tb_pkg;
         schedule(cycle + RailLatency, ev);
       end
 
-      // Socket check snapshot
-      if (in.window && !busy) begin
-        busy = 1;
-        busy_until = cycle + CompareCycle;
-        for (int d = 0; d < ND; d++) begin
-          longint unsigned p;
-          longint unsigned c;
-          ev_t ev;
-          p = dom_power(d);
-          if (in.vcode[d] == 0) begin
-            c = 0;
-          end else begin
-            c = (25 * p) / (2 * in.vcode[d]);
-            if (c > 65535) begin
-              c = 65535;
-              n_cur_sat++;
-            end
-          end
-          snap_cur[d] = c;
-          ev.kind = EvCur;
-          ev.dom = d;
-          ev.value = int'(c);
-          schedule(cycle + CurLatency0 + CurStep * d, ev);
-        end
-        begin
-          ev_t ev;
-          ev.kind = EvCompare;
-          schedule(cycle + CompareCycle, ev);
-        end
+      // Window currents, every record up to the strobe included
+      if (in.window) begin
+        ev_t ev;
+        foreach (snap_cur[d]) snap_cur[d] = live_cur[d];
+        ev.kind = EvWin;
+        schedule(cycle + WinDelay, ev);
       end
       if (in.bucket) bucket_pend = 1;
 
@@ -237,23 +235,32 @@ package cur_lim_tb_pkg;
         foreach (events[cycle][k]) begin
           ev_t ev = events[cycle][k];
           case (ev.kind)
-            EvCompare: begin
-              longint unsigned s = 0;
+            EvSockEval: begin
               longint unsigned rel;
               ev_t res;
-              for (int d = 0; d < ND; d++) begin
-                s += snap_cur[d];
-                acc[d] += snap_cur[d];
-                if (acc[d] > 64'hFFFF_FFFF) acc[d] = 64'hFFFF_FFFF;
-              end
               rel = (in.plat > in.hyst) ? in.plat - in.hyst : 0;
               res.kind = EvSock;
-              res.set = (s > in.plat);
-              res.clr = !res.set && (s <= rel);
+              res.set = (ev.cap > in.plat);
+              res.clr = !res.set && (ev.cap <= rel);
               if (res.set) n_sock_set++;
               else if (res.clr) n_sock_clr++;
               schedule(cycle + 1, res);
-              busy = 0;
+            end
+            EvWin: begin
+              ev_t cl;
+              for (int d = 0; d < ND; d++) begin
+                ev_t cu;
+                acc[d] += snap_cur[d];
+                if (acc[d] > 64'hFFFF_FFFF) acc[d] = 64'hFFFF_FFFF;
+                cu.kind = EvCur;
+                cu.dom = d;
+                cu.value = int'(snap_cur[d]);
+                schedule(cycle + 1, cu);
+              end
+              cl.kind = EvClose;
+              schedule(cycle + 1, cl);
+            end
+            EvClose: begin
               if (bucket_pend) begin
                 bucket_pend = 0;
                 close_bucket(in);

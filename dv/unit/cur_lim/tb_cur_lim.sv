@@ -209,11 +209,14 @@ module tb_cur_lim;
     bucket_every = 1;
     window_count = 0;
     win_left = 0;
+    // Close a bucket at the first strobe, however long the phase before was
+    since_bucket = min_bucket;
     idle(1);
     if (dom_cap[0] != pwr_t'(24'hFFFFFF)) fail("directed: cap before the first bucket");
     idle(100);
     for (int d = 0; d < ND; d++) set_domain_power(d, 3600);
-    idle(529 - 132);
+    // Check between the last cap of the first close and the first of the second
+    idle(420 - 132);
     // Headroom 2 * 1000 - 1200 = 800 units, 800 * 200 * 5242 >> 16 = 12797
     for (int d = 0; d < ND; d++) begin
       if (dom_cap[d] != pwr_t'(12797) || !sust_active[d])
@@ -364,28 +367,40 @@ module tb_cur_lim;
     if (peak_thr[2]) fail("directed: rail kept at 81100");
 
     // Socket: eight domains of 32 W at 1.0 V draw 32 A each, 16384 units in all
+    in.plat = 16384;
     for (int d = 0; d < ND; d++) begin
       in.vcode[d] = 200;
       set_domain_power(d, 8192);
     end
-    in.plat = 16384;
-    win_left = 0;
-    window_cycles = 400;
-    idle(1);
-    idle(196);
-    if (dom_cur[7] != 0) fail("directed: domain 7 current early");
-    idle(1);
-    if (dom_cur[0] != 16'd2048 || dom_cur[7] != 16'd2048) fail("directed: 32 A not reported");
-    idle(10);
+    idle(4);
     if (peak_thr != '0) fail("directed: socket set at exactly the limit");
-    in.plat = 16383;
-    idle(400 - 208);
-    idle(198);
-    if (peak_thr != '0) fail("directed: socket set early");
+
+    // One more unit of current in domain 3 sets every flag with the rail's latency
+    in.est_valid = 1;
+    in.est_core = 12;
+    in.est_total = 8192 + 16;
+    cycle_step();
+    in.est_valid = 0;
+    repeat (3) cycle_step();
+    if (peak_thr != '0) fail("directed: socket set before 4 cycles");
+    cycle_step();
+    if (peak_thr != '1) fail("directed: socket not set 4 cycles after the record");
+
+    // The window strobe shows the window's currents 5 cycles later
+    win_left = 0;
+    idle(5);
+    if (dom_cur[3] == 16'd2049) fail("directed: window current shown early");
     idle(1);
-    if (peak_thr != '1) fail("directed: socket not set 198 cycles after the strobe");
+    if (dom_cur[0] != 16'd2048 || dom_cur[3] != 16'd2049) fail("directed: window currents");
+
+    // Release limit 16384 clears the flag at the next record back at 32 A
     in.plat = 16384 + 64;
-    idle(401);
+    in.est_valid = 1;
+    in.est_core = 12;
+    in.est_total = 8192;
+    cycle_step();
+    in.est_valid = 0;
+    repeat (4) cycle_step();
     if (peak_thr != '0) fail("directed: socket not cleared at the release limit");
   endtask
 
