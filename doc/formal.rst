@@ -52,7 +52,7 @@ other jobs running.
    * - ``kpc_dvfs_seq`` ``prove``
      - smtbmc, bitwuzla
      - 1 domain, full 64-entry table
-     - 61 s
+     - 1037 s (305 s of CPU)
      - proved (k-induction, k = 4)
    * - ``kpc_dvfs_seq`` ``prove2``
      - smtbmc, bitwuzla
@@ -106,9 +106,11 @@ within these constraints:
   nothing more: ``ack`` (``lock``) rises only while ``req`` is high and falls
   only while ``req`` is low, with no bound on the delay. They may start with
   the acknowledge high.
-* The 64 table entries are free and non-decreasing. The table and
-  ``vf_guard`` may change in any cycle in which ``active_o`` is low and hold
-  while it is high.
+* The 64 entries of the programmed table are free and non-decreasing. The
+  table may change in any cycle that follows a cycle with ``dvfs_en`` and
+  ``active_o`` both low, as the register file allows, so writes between a
+  disable and the next enable are free. ``vf_guard`` holds while the
+  sequencer runs (``active_o`` high or a raise before a table switch).
 * The PI requests, the thermal ceiling and floor, the warn, floor, stretch
   and peak levels, the period strobe, ``dvfs_en`` and ``hs_timeout`` are free.
 
@@ -130,8 +132,19 @@ a handshake cut by the reset may still complete.
        known and at least ``need(ratio)`` (table minimum plus ``vf_guard``)
        as it was in the decision cycle.
    * - ``a_code_locked``, ``a_code_next``
-     - A requested voltage code is never below the table minimum of the
-       tracked clock, nor of the requested ratio while a clock request is open.
+     - A requested voltage code is never below the active table minimum of
+       the tracked clock, nor of the requested ratio while a clock request is
+       open.
+   * - ``a_switch_volt_up``, ``a_switch_clock_down``
+     - While ``active_o`` is low, a new voltage request only raises a known
+       rail, and a new clock request only lowers the clock or starts from an
+       unknown one.
+   * - ``a_rail_active``, ``a_rail_active_next``, ``a_rail_active_unknown``
+     - In every cycle, the lowest possible rail is at least the active table
+       minimum of the clock (of both ratios during a clock handshake, of
+       ratio 63 while the clock is unknown). The harness tracks the active
+       table from the ports alone: all zero after reset, and the programmed
+       table of the cycle before each rise of ``active_o``.
    * - ``a_rail_locked``, ``a_rail_next``, ``a_rail_unknown_clock``
      - While the table has not changed since reset, the lowest possible rail
        is at least the table minimum of the clock (of both ratios during a
@@ -142,17 +155,21 @@ a handshake cut by the reset may still complete.
      - A request falls in the cycle after the acknowledge is seen.
    * - ``a_vr_launch_free``, ``a_cg_launch_free``
      - A request rises only after a cycle with the acknowledge low, and only
-       while ``active_o`` is high.
+       while the sequencer runs.
    * - ``a_req_while_active``, ``a_no_req_in_reset``
-     - No request is open while ``active_o`` is low or during reset.
+     - No request is open while the sequencer is stopped or during reset.
    * - ``a_state_vcode``, ``a_state_ratio``, ``a_state_busy``, ``a_state_next``
      - ``dom_state_o`` shows the acknowledged code and ratio, ``f_busy``
        equals the clock request, and ``ratio_next`` follows the request.
 
-The harness also holds eight white-box invariants (``i_*``) that tie the
+Whether the sequencer runs is read from inside it, because ``active_o``
+stays low during the raise before a table switch. The harness also holds
+thirteen white-box invariants (``i_*``) that tie the
 sequencer's handshake and resynchronization phases to the tracked rail and
 clock, for example that the rail is known exactly when the domain has left
-``VTOP``. They are proved like the assertions above and make the whole set
+``VTOP``, that its active table equals the tracked one and is
+non-decreasing, and that during the raise every open request raises the rail
+or lowers the clock. They are proved like the assertions above and make the whole set
 4-inductive, so the proof is complete for every depth.
 
 Left out: the timeout output, ``dom_held_o``, the decision rules beyond the

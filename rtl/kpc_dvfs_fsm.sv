@@ -12,6 +12,8 @@ module kpc_dvfs_fsm
     input  logic              launch_en_i,
     input  logic              period_i,
     input  vf_table_t         vf_min_i,
+    input  vf_table_t         vf_prog_i,
+    input  logic              raise_i,
     input  vcode_t            vf_guard_i,
     input  logic       [15:0] hs_timeout_i,
     input  ratio_t            therm_ceil_i,
@@ -29,7 +31,8 @@ module kpc_dvfs_fsm
     output dom_state_t        state_o,
     output logic              held_o,
     output logic              timeout_o,
-    output logic              idle_o
+    output logic              idle_o,
+    output logic              ready_o
 );
 
   localparam ratio_t BootRatio = ratio_t'(Cfg.BootRatio);
@@ -79,6 +82,8 @@ module kpc_dvfs_fsm
   vcode_t need_locked;
   vcode_t need_target;
   vcode_t need_top;
+  vcode_t raise_code;
+  logic raise_low;
   age_t settle_last;
   logic v_settled;
   logic f_settled;
@@ -110,6 +115,17 @@ module kpc_dvfs_fsm
   assign need_target = need_code(vf_min_i[target], vf_guard_i);
   assign need_top = need_code(vf_min_i[TopRatio], vf_guard_i);
 
+  // Rail the programmed table needs before it becomes active. The clock is
+  // unknown in FBOOT and the rail is unknown in VTOP.
+  always_comb begin
+    if (sync_q == SyncFboot) begin
+      raise_code = need_code(vf_prog_i[TopRatio], vf_guard_i);
+    end else begin
+      raise_code = need_code(vf_prog_i[ratio_q], vf_guard_i);
+    end
+  end
+  assign raise_low = (sync_q != SyncVtop) && (vcode_q < raise_code);
+
   // Wait out a late acknowledge of a request dropped by reset. A peer slower
   // than the handshake timeout is already reported as a fault.
   assign settle_last = (hs_timeout_i == '0) ? '0 : hs_timeout_i - age_t'(1);
@@ -135,10 +151,16 @@ module kpc_dvfs_fsm
       // Lower the clock to the floor beside an open voltage handshake, so a
       // silent regulator cannot hold the domain up. The rail already covers
       // the running ratio and the table is monotonic.
-      if (floor_i && f_free && ((sync_q == SyncFboot && rail_top_ok) ||
+      if (floor_i && f_free && ((sync_q == SyncFboot && rail_top_ok && !(raise_i && raise_low)) ||
           (sync_q inside {SyncSettle, SyncRun} && therm_floor_i < ratio_q))) begin
         launch_f = 1'b1;
         launch_ratio = therm_floor_i;
+      end else if (v_free && f_free && raise_i) begin
+        // Only raise the rail until the programmed table becomes active
+        if (raise_low) begin
+          launch_v = 1'b1;
+          launch_code = raise_code;
+        end
       end else if (v_free && f_free) begin
         case (sync_q)
           SyncVtop: begin
@@ -360,6 +382,7 @@ module kpc_dvfs_fsm
   assign timeout_o = (hs_timeout_i != '0) &&
       ((v_open && (v_age_q >= hs_timeout_i)) || (f_open && (f_age_q >= hs_timeout_i)));
   assign idle_o = !v_open && !f_open;
+  assign ready_o = !raise_low && (v_hs_q != HsReq);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -472,6 +495,16 @@ module kpc_dvfs_fsm
   a_one_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_v && launch_f))
   else $error("kpc_dvfs_fsm: two launches in one cycle");
+
+  a_raise_only_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      raise_i && launch_v |-> launch_code > vcode_q && sync_q != SyncVtop)
+  else $error("kpc_dvfs_fsm: rail lowered or resynchronized before the table switch");
+
+  a_raise_no_clock_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      raise_i && launch_f |-> floor_i && (sync_q == SyncFboot || launch_ratio < ratio_q))
+  else $error("kpc_dvfs_fsm: clock moved other than to the floor before the table switch");
 
   a_no_launch_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !launch_en_i |-> !launch_v && !launch_f)

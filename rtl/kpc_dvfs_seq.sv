@@ -34,24 +34,46 @@ module kpc_dvfs_seq
   localparam int unsigned ND = Cfg.NumDomains;
 
   logic active_q;
+  logic active_next;
+  logic raise_q;
+  logic start;
+  logic switch_table;
   logic launch_en;
   logic [ND-1:0] dom_idle;
+  logic [ND-1:0] dom_ready;
+  vf_table_t vf_act_q;
   logic unused_tick;
 
   // Only the period strobe is used
   assign unused_tick = tick_i.window ^ tick_i.bucket;
 
   // Follow the enable, leave only when every domain is idle
+  assign active_next = glob_i.dvfs_en || (active_q && !(&dom_idle));
+
+  // Switch to the programmed table once every rail covers it
+  assign start = glob_i.dvfs_en && !active_q;
+  assign switch_table = glob_i.dvfs_en && (start || raise_q) && (&dom_ready);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      raise_q  <= 1'b0;
+      vf_act_q <= '0;
     end else begin
-      active_q <= glob_i.dvfs_en || (active_q && !(&dom_idle));
+      active_q <= active_next;
+      if (switch_table) begin
+        raise_q  <= 1'b0;
+        vf_act_q <= vf_min_i;
+      end else if (start) begin
+        raise_q <= 1'b1;
+      end else if (!active_next) begin
+        raise_q <= 1'b0;
+      end
     end
   end
 
   assign launch_en = active_q && glob_i.dvfs_en;
-  assign active_o  = active_q;
+  assign active_o  = active_q && !raise_q;
 
   for (genvar d = 0; d < ND; d++) begin : g_dom
     kpc_dvfs_fsm #(
@@ -63,7 +85,9 @@ module kpc_dvfs_seq
         .rst_ni       (rst_ni),
         .launch_en_i  (launch_en),
         .period_i     (tick_i.period),
-        .vf_min_i     (vf_min_i),
+        .vf_min_i     (vf_act_q),
+        .vf_prog_i    (vf_min_i),
+        .raise_i      (raise_q),
         .vf_guard_i   (glob_i.vf_guard),
         .hs_timeout_i (glob_i.hs_timeout),
         .therm_ceil_i (dom_i[d].therm_ceil),
@@ -81,7 +105,8 @@ module kpc_dvfs_seq
         .state_o      (dom_state_o[d]),
         .held_o       (dom_held_o[d]),
         .timeout_o    (timeout_o[d]),
-        .idle_o       (dom_idle[d])
+        .idle_o       (dom_idle[d]),
+        .ready_o      (dom_ready[d])
     );
   end
 
@@ -99,6 +124,22 @@ module kpc_dvfs_seq
       glob_i.dvfs_en && rst_ni
   ) |-> active_q)
   else $error("kpc_dvfs_seq: enable not followed");
+
+  a_table_only_at_switch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !switch_table |=> $stable(vf_act_q))
+  else $error("kpc_dvfs_seq: active table changed outside a switch");
+
+  a_status_after_switch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(active_o) |-> $past(switch_table))
+  else $error("kpc_dvfs_seq: active status rose without a table switch");
+
+  a_prog_held_while_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      active_o || glob_i.dvfs_en
+  ) |-> $stable(
+      vf_min_i
+  ))
+  else $error("kpc_dvfs_seq: programmed table written while enabled or active");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -32,8 +32,10 @@ Ports
      - Fields read: ``therm_ceil``, ``therm_floor``.
    * - ``vf_min_i[r]``
      - in
-     - Minimum voltage code of ratio ``r``, non-decreasing in ``r``. Changes
-       only while ``active_o`` is low.
+     - Programmed minimum voltage code of ratio ``r``, non-decreasing in
+       ``r``. Changes only after a cycle in which ``dvfs_en`` and
+       ``active_o`` are both low. The sequencer uses it through its active
+       table (see Active table).
    * - ``ratio_valid_i``, ``dom_ratio_i[d]``
      - in
      - PI requests, sampled only in the cycle of ``ratio_valid_i``.
@@ -70,7 +72,8 @@ Ports
      - A handshake of the domain is overdue (level).
    * - ``active_o``
      - out
-     - Sequencer enabled (registered level).
+     - Sequencer enabled on the active table (registered level, shown as
+       ``STATUS.DVFS_ACTIVE``).
 
 Operating point
 ---------------
@@ -110,11 +113,12 @@ Each domain keeps the following state. The first three fields are what
 The boot ratio is ``Cfg.BootRatio`` (20 in the default build). The required
 code of ratio ``x`` and the top code are
 
-``need(x) = min(vf_min_i[x] + vf_guard, 255)``
+``need(x) = min(A[x] + vf_guard, 255)``
 
 ``top = need(63)``
 
-Both are computed from the table and ``vf_guard`` in the cycle of use.
+where ``A`` is the active table. Both are computed from ``A`` and
+``vf_guard`` in the cycle of use.
 
 Target
 ------
@@ -166,7 +170,8 @@ idle with its acknowledge low is called free.
      - The channel is idle and can launch again in this cycle.
 
 Each domain launches at most one handshake per cycle. Launches need
-``active_o`` and ``dvfs_en`` both high in the cycle of the decision.
+the sequencer running and ``dvfs_en`` high in the cycle of the decision (see
+Enable and disable).
 
 The regulator controller and the clock generator must follow the four-phase
 order as well. In particular, a request whose ``req`` falls before its
@@ -202,7 +207,7 @@ A late acknowledge is therefore waited out if it rises within the first
 the handshake timeout, which the block reports as a fault in normal
 operation. A channel settles whatever ``dvfs_en`` is, and it settles only
 after a reset, never after a disable. A settling channel is not open, so it
-neither counts a handshake age nor holds ``active_o`` high.
+neither counts a handshake age nor keeps the sequencer running.
 
 Decision rules
 --------------
@@ -266,10 +271,11 @@ other rule needs both channels free.
 
 Rule F runs beside an open voltage handshake. This is safe because the rail
 is at least ``need(R)`` (``top`` in ``FBOOT``), and a non-decreasing table
-makes that at least the minimum of the floor ratio. Rule 1 repairs a rail left below the minimum by a
-table or guardband change while the sequencer was disabled. It fires on the
-first decision after the enable, before any other rule except F, and the
-domain waits for its acknowledge before anything else. A domain whose target
+makes that at least the minimum of the floor ratio. Rule 1 repairs a rail
+left below ``need(R)`` by a guardband raised while the sequencer runs, and
+the domain waits for its acknowledge before anything else. A table raised
+while the sequencer was disabled is handled before the switch (see Active
+table). A domain whose target
 is above ``R`` but is held (peak hold, or stretch with the voltage already
 up) keeps its raised voltage and waits.
 
@@ -330,11 +336,10 @@ the domain starts in phase ``VTOP`` and resynchronizes on the first enable.
      - only by reset
 
 Until the first lock in ``FBOOT`` the clock of the domain may run at any
-ratio, so its rail must cover ``top``. Because ``top`` is computed from the
-table and ``vf_guard`` of the current cycle, a table or guardband raised
-while the sequencer was disabled makes ``Vc < top`` possible in ``FBOOT``.
-The domain then repeats the top-code handshake before any clock request,
-also under a floor request, and stays in ``FBOOT`` while it does so.
+ratio, so its rail must cover ``top``. A guardband raised while the
+sequencer runs makes ``Vc < top`` possible in ``FBOOT``. The domain then
+repeats the top-code handshake before any clock request and stays in
+``FBOOT`` while it does so.
 
 A disable in the middle of resynchronization keeps the phase, and the next
 enable continues from it. Only a reset returns a domain to ``VTOP``.
@@ -342,23 +347,105 @@ enable continues from it. Only a reset returns a domain to ``VTOP``.
 Enable and disable
 ------------------
 
-``active_o`` rises in the cycle after ``dvfs_en`` is seen high. After
+The sequencer runs from the cycle after ``dvfs_en`` is seen high. After
 ``dvfs_en`` is seen low, no domain launches a handshake, the open handshakes
-run to completion, and ``active_o`` falls in the cycle after the first cycle
-in which no channel of any domain is open. Each domain keeps ``R``,
-``Vc``, ``Q`` and its sync phase across the disable. ``Q`` keeps sampling
-``ratio_valid_i`` while the sequencer is disabled.
+run to completion, and the sequencer stops in the cycle after the first
+cycle in which no channel of any domain is open. Launches need the
+sequencer running and ``dvfs_en`` high in the cycle of the decision. Each
+domain keeps ``R``, ``Vc``, ``Q`` and its sync phase across the disable.
+``Q`` keeps sampling ``ratio_valid_i`` while the sequencer is disabled.
 
-On every enable a domain whose rail is below the need of its clock raises the
-rail before it raises the clock. In ``RUN`` and ``SETTLE`` the clock is ``R``,
-and rules 1 and S3 raise the rail. Only a floor lowering (rule F) may go
-first there. In ``FBOOT`` the clock is unknown and any clock request may be a
-raise, so the need is ``top`` and rule S1 raises the rail.
+``active_o`` is high while the sequencer runs, except during the raise
+before a table switch. When no rail needs a raise, ``active_o`` rises in
+the cycle after ``dvfs_en`` is seen high and falls with the stop.
 
-``dvfs_en`` high for a single cycle raises ``active_o`` for one cycle and
-launches nothing. A ``dvfs_en`` that returns high before ``active_o`` has
-fallen keeps ``active_o`` high, and launches resume in the first cycle with
-both high.
+``dvfs_en`` high for a single cycle starts the sequencer for one cycle and
+launches nothing. A ``dvfs_en`` that returns high before the sequencer has
+stopped keeps it running, starts no new enable, and launches resume in the
+first cycle with both high.
+
+Active table
+------------
+
+The sequencer and its rules use an active copy ``A`` of the V/F table, kept
+in ``kpc_dvfs_seq``. Management writes go to the programmed table
+``vf_min_i`` in ``kpc_cfg``, and register reads return the programmed
+table. ``A`` is all zero after reset and changes only at a switch, which
+loads the whole programmed table. A switch happens only at an enable, once
+every known rail covers the programmed table, so you never see a rail below
+the active minimum of its clock, even when you raise the table while DVFS is
+disabled.
+
+An enable starts in a cycle with ``dvfs_en`` high while the sequencer is
+stopped. From that cycle on, each domain is checked against the programmed
+table with ``P(x) = min(vf_min_i[x] + vf_guard, 255)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Sync phase
+     - Domain ready when
+   * - ``VTOP``
+     - always, because the rail is unknown and the domain launches nothing
+       before the switch
+   * - ``FBOOT``
+     - ``Vc >= P(63)`` and no voltage request open
+   * - ``SETTLE``, ``RUN``
+     - ``Vc >= P(R)`` and no voltage request open
+
+The switch is the first cycle from the start of the enable on with
+``dvfs_en`` high and every domain ready. At its end ``A`` takes ``vf_min_i``
+of that cycle, and ``active_o`` rises in the next cycle. If every domain is
+ready when the enable starts, the switch is that cycle, so ``active_o`` rises
+in the cycle after ``dvfs_en`` is seen high.
+
+Between the start and the switch (the raise) the sequencer runs with
+``active_o`` low, and a domain applies only these rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 46 30
+
+   * - Rule
+     - Sync phase
+     - Condition
+     - Launch
+   * - F
+     - ``FBOOT``
+     - as rule F above, and ``Vc >= P(63)``
+     - clock to ``therm_floor``
+   * - F
+     - ``SETTLE``, ``RUN``
+     - as rule F above
+     - clock to ``therm_floor``
+   * - P
+     - ``FBOOT``
+     - both free, ``Vc < P(63)``
+     - voltage to ``P(63)``
+   * - P
+     - ``SETTLE``, ``RUN``
+     - both free, ``Vc < P(R)``
+     - voltage to ``P(R)``
+
+The raise only moves rails up and clocks down to the floor, so every rail
+stays above ``A`` and, once acknowledged, also covers the programmed table.
+A floor lowering in ``SETTLE`` or ``RUN`` keeps the domain ready, because the
+table is non-decreasing. If ``dvfs_en`` falls during the raise, the open
+handshakes finish, the sequencer stops, ``A`` is unchanged, and the next
+enable starts again. The programmed table can be written once ``dvfs_en``
+and ``active_o`` are low, so a raise cut by a disable can be followed by
+another table.
+
+You can track ``A`` from the ports: it is all zero after reset, and in each
+cycle in which ``active_o`` rises, ``A`` is ``vf_min_i`` of the cycle
+before. Through the registers, ``STATUS.DVFS_ACTIVE`` shows ``active_o``.
+The V/F registers refuse writes while ``DVFS_EN`` or ``DVFS_ACTIVE`` is 1, so
+while ``DVFS_ACTIVE`` is 1 the table that you read is ``A``, and ``A`` keeps
+it until the next switch. With ``A`` tracked this way the acknowledged code
+of a domain is never below ``A`` of its locked ratio, nor of the requested
+ratio during a clock handshake, nor of ratio 63 while its clock is unknown,
+in any cycle.
 
 Timeout
 -------
@@ -404,10 +491,11 @@ Requests that meet
      - See Enable and disable.
    * - Floor request during ``VTOP``
      - Waits for the top code to be acknowledged.
-   * - Floor request in ``FBOOT`` after a table or guardband raise while
-       disabled (``Vc < top``)
-     - Waits for the new top code to be acknowledged, then rule F launches
-       the clock to ``therm_floor``.
+   * - Floor request in ``FBOOT`` after a table raise while disabled
+       (``Vc < P(63)``)
+     - Rule P raises the rail to ``P(63)``. Once it is acknowledged, rule F
+       launches the clock to ``therm_floor``, during the raise or after the
+       switch.
    * - Reset during a handshake
      - ``req`` falls at once. After reset each channel settles (see
        Handshakes) before any launch, and the domain resynchronizes on the

@@ -133,6 +133,8 @@ module kpc_dvfs_seq_fv
   vf_table_t              vf_min_q = '0;
   vcode_t                 vf_guard_q;
   logic                   table_kept_q;
+  logic                   en_q;
+  logic                   active_q;
   logic      [NumDom-1:0] ack_q;
   logic      [NumDom-1:0] lock_q;
   vr_req_t   [NumDom-1:0] vr_req_q;
@@ -144,6 +146,8 @@ module kpc_dvfs_seq_fv
     vf_min_q   <= vf_table;
     vf_guard_q <= vf_guard_i;
     ack_q      <= ack_i;
+    en_q       <= dvfs_en_i;
+    active_q   <= active;
     lock_q     <= lock_i;
     vr_req_q   <= vr_req;
     cg_req_q   <= cg_req;
@@ -196,8 +200,12 @@ module kpc_dvfs_seq_fv
       assume (vf_table[r] <= vf_table[r+1]);
     end
 `endif
-    if (active && !first_q) begin
+    // Write the table only as the register file allows it, after a cycle
+    // with the enable and the active status low
+    if (!first_q && (en_q || active_q)) begin
       assume (vf_table == vf_min_q);
+    end
+    if (u_dut.active_q && !first_q) begin
       assume (vf_guard_i == vf_guard_q);
     end
     for (int unsigned d = 0; d < NumDom; d++) begin
@@ -207,6 +215,37 @@ module kpc_dvfs_seq_fv
         if (lock_i[d] && !lock_q[d]) assume (cg_req[d].req);
         if (!lock_i[d] && lock_q[d]) assume (!cg_req[d].req);
       end
+    end
+  end
+
+  // Non-decreasing over the ratios the harness uses
+  function automatic logic rising(input vf_table_t table_value);
+    logic ok;
+    ok = 1'b1;
+`ifdef KPC_FV_RATIO_SET
+    for (int unsigned k = 0; k < SetSize - 1; k++) begin
+      if (table_value[RatioSet[k]] > table_value[RatioSet[k+1]]) ok = 1'b0;
+    end
+`else
+    for (int unsigned r = 0; r < NumRatios - 1; r++) begin
+      if (table_value[r] > table_value[r+1]) ok = 1'b0;
+    end
+`endif
+    return ok;
+  endfunction
+
+  // Track the active table from the ports. It is all zero after reset and
+  // takes the programmed table of the cycle before active_o rises.
+  vf_table_t act_table;
+  vf_table_t act_table_q;
+
+  assign act_table = (active && !first_q && !active_q) ? vf_min_q : act_table_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      act_table_q <= '0;
+    end else begin
+      act_table_q <= act_table;
     end
   end
 
@@ -222,9 +261,9 @@ module kpc_dvfs_seq_fv
         a_no_req_in_reset : assert (!vr_req[d].req && !cg_req[d].req);
       end
 
-      // Stay enabled while a request is open
+      // Keep the sequencer running while a request is open
       if (vr_req[d].req || cg_req[d].req) begin
-        a_req_while_active : assert (active);
+        a_req_while_active : assert (u_dut.active_q);
       end
 
       if (!first_q && rst_n_q && rst_ni) begin
@@ -244,10 +283,18 @@ module kpc_dvfs_seq_fv
           a_cg_drop : assert (!cg_req[d].req);
         end
         if (!vr_req_q[d].req && vr_req[d].req) begin
-          a_vr_launch_free : assert (!ack_q[d] && active);
+          a_vr_launch_free : assert (!ack_q[d] && u_dut.active_q);
         end
         if (!cg_req_q[d].req && cg_req[d].req) begin
-          a_cg_launch_free : assert (!lock_q[d] && active);
+          a_cg_launch_free : assert (!lock_q[d] && u_dut.active_q);
+        end
+
+        // Before the table switch, only raise a known rail and lower the clock
+        if (!vr_req_q[d].req && vr_req[d].req && !active) begin
+          a_switch_volt_up : assert (rail_known_q[d] && vr_req[d].code > rail_q[d]);
+        end
+        if (!cg_req_q[d].req && cg_req[d].req && !active) begin
+          a_switch_clock_down : assert (!clock_known_q[d] || cg_req[d].ratio < clock_q[d]);
         end
 
         // Raise the clock only onto an acknowledged rail of need plus guard
@@ -265,10 +312,10 @@ module kpc_dvfs_seq_fv
 
       // Request no code below the minimum of a ratio the clock may run at
       if (vr_req[d].req && clock_known_q[d]) begin
-        a_code_locked : assert (vr_req[d].code >= vf_table[clock_q[d]]);
+        a_code_locked : assert (vr_req[d].code >= act_table[clock_q[d]]);
       end
       if (vr_req[d].req && cg_req[d].req) begin
-        a_code_next : assert (vr_req[d].code >= vf_table[cg_req[d].ratio]);
+        a_code_next : assert (vr_req[d].code >= act_table[cg_req[d].ratio]);
       end
 
       // Keep the rail above the clock while the table has not moved
@@ -280,6 +327,18 @@ module kpc_dvfs_seq_fv
         end
         if (cg_req[d].req) begin
           a_rail_next : assert (rail_low[d] >= vf_table[cg_req[d].ratio]);
+        end
+      end
+
+      // Keep the rail above the active table in every cycle, table writes included
+      if (rst_ni && !first_q && rail_known_q[d]) begin
+        if (clock_known_q[d]) begin
+          a_rail_active : assert (rail_low[d] >= act_table[clock_q[d]]);
+        end else begin
+          a_rail_active_unknown : assert (rail_low[d] >= act_table[NumRatios-1]);
+        end
+        if (cg_req[d].req) begin
+          a_rail_active_next : assert (rail_low[d] >= act_table[cg_req[d].ratio]);
         end
       end
 
@@ -306,6 +365,7 @@ module kpc_dvfs_seq_fv
       c_volt_down :
       cover (!vr_req_q[0].req && vr_req[0].req && clock_known_q[0] && vr_req[0].code < rail_q[0]);
       c_floor_beside_volt : cover (!cg_req_q[0].req && cg_req[0].req && vr_req[0].req);
+      c_raise_before_switch : cover (!vr_req_q[0].req && vr_req[0].req && !active);
     end
   end
 
@@ -317,6 +377,16 @@ module kpc_dvfs_seq_fv
   localparam logic [1:0] SyncVtop = 2'd0;
   localparam logic [1:0] SyncFboot = 2'd1;
   localparam logic [1:0] SyncSettle = 2'd2;
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      i_act_table : assert (u_dut.vf_act_q == act_table);
+      i_act_rising : assert (rising(act_table));
+      if (active) begin
+        i_act_is_prog : assert (vf_table == act_table);
+      end
+    end
+  end
 
   for (genvar d = 0; d < NumDom; d++) begin : g_inv
     logic [1:0] v_hs;
@@ -332,17 +402,23 @@ module kpc_dvfs_seq_fv
         i_vr_req_phase : assert (vr_req[d].req == (v_hs == HsReq));
         i_cg_req_phase : assert (cg_req[d].req == (f_hs == HsReq));
         i_open_active :
-        assert (!(v_hs inside {HsReq, HsRel}) && !(f_hs inside {HsReq, HsRel}) || active);
+        assert (!(v_hs inside {HsReq, HsRel}) && !(f_hs inside {HsReq, HsRel}) || u_dut.active_q);
         i_rail_vtop : assert (rail_known_q[d] == (sync != SyncVtop));
         i_clock_sync : assert (clock_known_q[d] == (sync != SyncVtop && sync != SyncFboot));
         if (sync == SyncVtop && vr_req[d].req) begin
-          i_vtop_code : assert (vr_req[d].code >= vf_table[NumRatios-1]);
+          i_vtop_code : assert (vr_req[d].code >= act_table[NumRatios-1]);
         end
         if (sync == SyncVtop) begin
           i_vtop_no_clock : assert (!(f_hs inside {HsReq, HsRel}));
         end
         if (sync == SyncFboot && vr_req[d].req) begin
-          i_fboot_volt_top : assert (vr_req[d].code >= vf_table[NumRatios-1]);
+          i_fboot_volt_top : assert (vr_req[d].code >= act_table[NumRatios-1]);
+        end
+        if (u_dut.raise_q && cg_req[d].req && clock_known_q[d]) begin
+          i_raise_clock_down : assert (cg_req[d].ratio < clock_q[d]);
+        end
+        if (u_dut.raise_q && vr_req[d].req) begin
+          i_raise_volt_up : assert (rail_known_q[d] && vr_req[d].code > rail_q[d]);
         end
       end
     end

@@ -95,6 +95,23 @@ module tb_kpc_dvfs_seq_sva;
 
   assign table_kept = table_kept_q && (vf_min == vf_min_q);
 
+  // Track the active table from the ports: all zero after reset, then the
+  // programmed table of the cycle before each rise of active_o
+  vf_table_t act_table_q = '0;
+  vf_table_t act_table;
+  logic active_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    active_q <= active;
+    if (!rst_n) begin
+      act_table_q <= '0;
+    end else begin
+      act_table_q <= act_table;
+    end
+  end
+
+  assign act_table = (active && !active_q) ? vf_min_q : act_table_q;
+
   // Four-phase responders with random delays
   for (genvar d = 0; d < NumDom; d++) begin : g_env
     int unsigned v_wait = 0;
@@ -159,7 +176,7 @@ module tb_kpc_dvfs_seq_sva;
 
     a_req_while_active :
     assert property (@(posedge clk) disable iff (!rst_n)
-        vr_req[d].req || cg_req[d].req |-> active);
+        vr_req[d].req || cg_req[d].req |-> u_dut.active_q);
 
     a_vr_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -179,11 +196,33 @@ module tb_kpc_dvfs_seq_sva;
 
     a_vr_launch_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !vr_req[d].req ##1 vr_req[d].req |-> !$past(vr_rsp[d].ack) && active);
+        !vr_req[d].req ##1 vr_req[d].req |-> !$past(vr_rsp[d].ack) && u_dut.active_q);
 
     a_cg_launch_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !cg_req[d].req ##1 cg_req[d].req |-> !$past(cg_rsp[d].lock) && active);
+        !cg_req[d].req ##1 cg_req[d].req |-> !$past(cg_rsp[d].lock) && u_dut.active_q);
+
+    a_switch_volt_up :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !vr_req[d].req ##1 (vr_req[d].req && !active)
+        |-> rail_known_q[d] && vr_req[d].code > rail_q[d]);
+
+    a_switch_clock_down :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !cg_req[d].req ##1 (cg_req[d].req && !active)
+        |-> !clock_known_q[d] || cg_req[d].ratio < clock_q[d]);
+
+    a_rail_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rail_known_q[d] && clock_known_q[d] |-> rail_low[d] >= act_table[clock_q[d]]);
+
+    a_rail_active_unknown :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rail_known_q[d] && !clock_known_q[d] |-> rail_low[d] >= act_table[NumRatios-1]);
+
+    a_rail_active_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rail_known_q[d] && cg_req[d].req |-> rail_low[d] >= act_table[cg_req[d].ratio]);
 
     a_raise_after_voltage :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,11 +237,11 @@ module tb_kpc_dvfs_seq_sva;
 
     a_code_locked :
     assert property (@(posedge clk) disable iff (!rst_n)
-        vr_req[d].req && clock_known_q[d] |-> vr_req[d].code >= vf_min[clock_q[d]]);
+        vr_req[d].req && clock_known_q[d] |-> vr_req[d].code >= act_table[clock_q[d]]);
 
     a_code_next :
     assert property (@(posedge clk) disable iff (!rst_n)
-        vr_req[d].req && cg_req[d].req |-> vr_req[d].code >= vf_min[cg_req[d].ratio]);
+        vr_req[d].req && cg_req[d].req |-> vr_req[d].code >= act_table[cg_req[d].ratio]);
 
     a_rail_locked :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,6 +273,7 @@ module tb_kpc_dvfs_seq_sva;
   int unsigned raises = 0;
   int unsigned lowers = 0;
   int unsigned volts = 0;
+  int unsigned switch_raises = 0;
 
   always @(posedge clk) begin
     for (int unsigned d = 0; d < NumDom; d++) begin
@@ -241,7 +281,10 @@ module tb_kpc_dvfs_seq_sva;
         if (cg_req[d].ratio > dom_state[d].ratio) raises++;
         else lowers++;
       end
-      if (rst_n && vr_req[d].req && vr_rsp[d].ack) volts++;
+      if (rst_n && vr_req[d].req && vr_rsp[d].ack) begin
+        volts++;
+        if (!active) switch_raises++;
+      end
     end
   end
 
@@ -292,7 +335,7 @@ module tb_kpc_dvfs_seq_sva;
       if (off_left != 0) begin
         off_left--;
         glob.dvfs_en <= (off_left == 0);
-        if (!active && $urandom_range(20) == 0) begin
+        if (!glob.dvfs_en && !active && $urandom_range(20) == 0) begin
           vf_min <= new_table();
           glob.vf_guard <= vcode_t'($urandom_range(6));
         end
@@ -319,9 +362,10 @@ module tb_kpc_dvfs_seq_sva;
       end
     end
 
-    if (raises < 100 || lowers < 100 || volts < 200) begin
-      $display("too few handshakes: raises %0d, lowers %0d, voltage steps %0d", raises, lowers,
-               volts);
+    $display("voltage raises before a table switch %0d", switch_raises);
+    if (raises < 100 || lowers < 100 || volts < 200 || switch_raises < 10) begin
+      $display("too few handshakes: raises %0d, lowers %0d, voltage steps %0d, before a switch %0d",
+               raises, lowers, volts, switch_raises);
       $display("TEST FAILED");
       $fatal(1);
     end

@@ -232,9 +232,19 @@ package dvfs_seq_tb_pkg;
       return (open_v && age_v >= hs_timeout) || (open_f && age_f >= hs_timeout);
     endfunction
 
-    // Decide the launch of this cycle from the decision rules
+    // Code the programmed table needs before it becomes active
+    function int raise_code(int vf_prog[NumRatios], int guard);
+      return need(vf_prog[(sync == SyncFboot) ? TopRatio : ratio], guard);
+    endfunction
+
+    function bit raise_low(int vf_prog[NumRatios], int guard);
+      return (sync != SyncVtop) && (vcode < raise_code(vf_prog, guard));
+    endfunction
+
+    // Decide the launch of this cycle from the decision rules. The rules use
+    // the active table, the raise before a table switch the programmed one.
     function void decide(bit launch_en, bit ack_v, bit lock_f, dom_in_t in, int vf_min[NumRatios],
-                         int guard);
+                         int vf_prog[NumRatios], bit raise, int guard);
       bit free_v = !settle_v && !open_v && !ack_v;
       bit free_f = !settle_f && !open_f && !lock_f;
       int t = target(in);
@@ -242,14 +252,20 @@ package dvfs_seq_tb_pkg;
       int need_t = need(vf_min[t], guard);
       int need_top = need(vf_min[TopRatio], guard);
       bit raise_ok = (t > ratio) && !peak_hold(in);
+      bit low = raise_low(vf_prog, guard);
       exp_launch_v = 0;
       exp_launch_f = 0;
       exp_held = (t < pi_req) || ((t > ratio) && (in.stretch || peak_hold(in)));
       if (!launch_en) return;
-      if (in.floor_req && free_f && ((sync == SyncFboot && vcode >= need_top) ||
+      if (in.floor_req && free_f && ((sync == SyncFboot && vcode >= need_top && !(raise && low)) ||
           ((sync == SyncSettle || sync == SyncRun) && in.therm_floor < ratio))) begin
         exp_launch_f = 1;
         exp_ratio = in.therm_floor;
+      end else if (free_v && free_f && raise) begin
+        if (low) begin
+          exp_launch_v = 1;
+          exp_code = raise_code(vf_prog, guard);
+        end
       end else if (free_v && free_f) begin
         case (sync)
           SyncVtop: begin

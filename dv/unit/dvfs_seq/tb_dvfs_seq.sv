@@ -68,6 +68,8 @@ module tb_dvfs_seq;
   dom_in_t din[ND];
   dom_in_t prev_din[ND];
   int vf_min[NumRatios];
+  int vf_act[NumRatios];
+  int prev_vf_min[NumRatios];
   int guard;
   int hs_timeout;
   bit dvfs_en;
@@ -78,6 +80,11 @@ module tb_dvfs_seq;
   int errors;
   int checks;
   bit active_exp;
+  bit raise_exp;
+  bit prev_start;
+  bit prev_switch;
+  bit prev_active;
+  int switches;
   bit prev_rst_low;
   bit prev_en;
   bit prev_any_open;
@@ -90,7 +97,6 @@ module tb_dvfs_seq;
   int prev_ratio_f[ND];
   bit prev_ack[ND];
   bit prev_lock[ND];
-  bit dirty[ND];
   int floor_age[ND];
   int late_fall_v[ND];
   int late_fall_f[ND];
@@ -140,12 +146,12 @@ module tb_dvfs_seq;
     return seq_ref::need(vf_min[r], guard);
   endfunction
 
-  // Lowest rail and highest demand seen by the devices of a domain
+  // Lowest rail and highest demand of the active table seen by the devices of a domain
   function automatic bit rail_safe(int d);
     int rail_low = vr[d].value;
-    int demand = vf_min[cg[d].value];
+    int demand = vf_act[cg[d].value];
     if (vr[d].pending && vr[d].pend_value < rail_low) rail_low = vr[d].pend_value;
-    if (cg[d].pending && vf_min[cg[d].pend_value] > demand) demand = vf_min[cg[d].pend_value];
+    if (cg[d].pending && vf_act[cg[d].pend_value] > demand) demand = vf_act[cg[d].pend_value];
     return rail_low >= demand;
   endfunction
 
@@ -193,9 +199,10 @@ module tb_dvfs_seq;
         en_pulse = $urandom_range(3, 0) == 0;
       end
     end
-    if (storm_table && !dvfs_en && !active && $urandom_range(49, 0) == 0) begin
+    // Write the table only as the register file allows it
+    if (storm_table && !dvfs_en && !prev_en && !active && !prev_active &&
+        $urandom_range(49, 0) == 0) begin
       random_table();
-      for (int d = 0; d < ND; d++) if (!rail_safe(d)) dirty[d] = 1;
     end
     for (int d = 0; d < ND; d++) begin
       if (storm_therm) begin
@@ -255,6 +262,8 @@ module tb_dvfs_seq;
     int ratio_f[ND];
     bit any_open;
     bit launch_en;
+    bit ready_all;
+    bit start;
     bit random_storm = storm_on;
 
     cycle_count++;
@@ -272,6 +281,8 @@ module tb_dvfs_seq;
         ref_m[d].reset();
       end
       active_exp = 0;
+      raise_exp = 0;
+      foreach (vf_act[r]) vf_act[r] = 0;
       if (active) fail("active_o high during reset");
     end else begin
       // Check the launches decided in the last cycle and advance the reference
@@ -297,8 +308,18 @@ module tb_dvfs_seq;
                          prev_lock[d], prev_pi_valid, prev_pi_ratio[d], prev_period, prev_din[d],
                          prev_hs_timeout);
       end
+      // Switch the active table, or start or drop the raise before it
+      if (prev_switch) begin
+        vf_act = prev_vf_min;
+        raise_exp = 0;
+        switches++;
+      end else if (prev_start) begin
+        raise_exp = 1;
+      end else if (!(prev_en || (active_exp && prev_any_open))) begin
+        raise_exp = 0;
+      end
       active_exp = prev_en || (active_exp && prev_any_open);
-      expect_eq(active, active_exp, "active_o");
+      expect_eq(active, active_exp && !raise_exp, "active_o");
     end
 
     // Channel phases, operating point and timeout of cycle t
@@ -324,9 +345,8 @@ module tb_dvfs_seq;
       cg[d].step(req_f[d], ratio_f[d]);
       if (vr[d].late_fell) late_fall_v[d] = cycle_count;
       if (cg[d].late_fell) late_fall_f[d] = cycle_count;
-      if (dirty[d] && rail_safe(d)) dirty[d] = 0;
       checks++;
-      if (!dirty[d] && !rail_safe(d))
+      if (!rail_safe(d))
         fail($sformatf(
              "dom %0d rail %0d (pending %0d) below minimum of ratio %0d (pending %0d)",
              d,
@@ -370,10 +390,18 @@ module tb_dvfs_seq;
     if (random_storm) storm();
     drive();
     launch_en = active_exp && dvfs_en && rst_drive;
+    ready_all = 1;
     for (int d = 0; d < ND; d++) begin
-      if (rst_drive) ref_m[d].decide(launch_en, vr[d].ack, cg[d].ack, din[d], vf_min, guard);
+      if (ref_m[d].raise_low(vf_min, guard) || req_v[d]) ready_all = 0;
+      if (rst_drive)
+        ref_m[d].decide(launch_en, vr[d].ack, cg[d].ack, din[d], vf_act, vf_min, raise_exp, guard);
       else ref_m[d].reset();
     end
+    start = dvfs_en && rst_drive && !active_exp;
+    prev_switch = dvfs_en && rst_drive && (start || raise_exp) && ready_all;
+    prev_start = start;
+    prev_vf_min = vf_min;
+    prev_active = active;
 
     // Keep cycle t for the next check
     prev_rst_low = !rst_drive;
@@ -597,7 +625,6 @@ module tb_dvfs_seq;
     run(50);
     expect_eq(active, 0, "active_o after disable");
     for (int r = 30; r < 34; r++) vf_min[r] = 150;
-    for (int d = 0; d < ND; d++) dirty[d] = !rail_safe(d);
     dvfs_en = 1;
     run(2);
     for (int d = 0; d < ND; d++) begin
@@ -653,10 +680,11 @@ module tb_dvfs_seq;
     expect_eq(cg[0].value, 10, "dom 0 clock not stepped");
     expect_eq(cg[1].value, 10, "dom 1 clock not stepped");
 
-    // Raise the table from ratio 19 up, then enable with the floor request
+    // Raise the table from ratio 19 up a cycle later, as the register file
+    // takes the write, then enable with the floor request
+    run(1);
     for (int r = 19; r < NumRatios; r++) vf_min[r] = 41 + (r - 19) / 2;
     top_new = need(TopRatio);
-    for (int d = 0; d < ND; d++) dirty[d] = !rail_safe(d);
     din[0].therm_floor = 19;
     din[0].floor_req = 1;
     dvfs_en = 1;
@@ -778,7 +806,6 @@ module tb_dvfs_seq;
       din[d].therm_floor = $urandom_range(10, 2);
       din[d].therm_ceil = $urandom_range(40, 12);
       pi_ratio[d] = Boot;
-      dirty[d] = 0;
       floor_age[d] = 0;
       late_fall_v[d] = -1;
       late_fall_f[d] = -1;
@@ -793,6 +820,12 @@ module tb_dvfs_seq;
     prev_rst_low = 1;
     prev_en = 0;
     active_exp = 0;
+    raise_exp = 0;
+    prev_start = 0;
+    prev_switch = 0;
+    prev_active = 0;
+    switches = 0;
+    foreach (vf_act[r]) vf_act[r] = 0;
 
     rst_drive = 0;
     drive();
@@ -834,8 +867,8 @@ module tb_dvfs_seq;
 
     $display("summary: %0d cycles, %0d checks, %0d voltage and %0d clock handshakes,", cycle_count,
              checks, launches_v, launches_f);
-    $display("         %0d floor arrivals timed, %0d timeout cycles, %0d errors", floor_hits,
-             timeouts_seen, errors);
+    $display("         %0d floor arrivals timed, %0d timeout cycles, %0d table switches, %0d errors",
+             floor_hits, timeouts_seen, switches, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
       $finish;
