@@ -22,7 +22,10 @@ module kpc_cur_lim_rail
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned CPD = Cfg.CoresPerDomain;
   localparam int unsigned DomShift = unsigned'($clog2(CPD));
-  localparam int unsigned ScaledW = PwrCoreW + 5;
+  // Power side of the compares, 25 P against 2 I v
+  localparam int unsigned PwrScale = 25;
+  localparam int unsigned CurScale = 2;
+  localparam int unsigned ScaledW = PwrCoreW + unsigned'($clog2(PwrScale));
   localparam int unsigned DomSumW = ScaledW + DomShift;
   localparam int unsigned ProdW = CurW + VcodeW;
   localparam int unsigned CmpW = ProdW + 1;
@@ -102,8 +105,7 @@ module kpc_cur_lim_rail
   // Decode the record, the dynamic part is not used
   assign unused_dyn = ^est_i.dyn;
   assign rec_dom = dom_idx_t'(est_i.core >> DomShift);
-  assign rec_p25 = (scaled_t'(est_i.total) << 4) + (scaled_t'(est_i.total) << 3)
-      + scaled_t'(est_i.total);
+  assign rec_p25 = scaled_t'(est_i.total) * scaled_t'(PwrScale);
   assign rec_limit = (peak_limit_i[rec_dom] < plat_cur_limit_i) ? peak_limit_i[rec_dom]
       : plat_cur_limit_i;
 
@@ -190,8 +192,8 @@ module kpc_cur_lim_rail
   end
 
   // Compare 25 P against 2 I v
-  assign over  = CmpW'(s3_p25_q) > {s3_limit_q, 1'b0};
-  assign under = CmpW'(s3_p25_q) <= {s3_release_q, 1'b0};
+  assign over  = CmpW'(s3_p25_q) > CmpW'(s3_limit_q) * CmpW'(CurScale);
+  assign under = CmpW'(s3_p25_q) <= CmpW'(s3_release_q) * CmpW'(CurScale);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,13 +238,13 @@ module kpc_cur_lim_rail
   a_current_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && s2_vcode_q != '0 && dom_cur != '1 |->
-      longint'(dom_cur) * 2 * longint'(s2_vcode_q) <= longint'(s2_p25_q) &&
-      longint'(s2_p25_q) < (longint'(dom_cur) + 1) * 2 * longint'(s2_vcode_q));
+      longint'(dom_cur) * CurScale * longint'(s2_vcode_q) <= longint'(s2_p25_q) &&
+      longint'(s2_p25_q) < (longint'(dom_cur) + 1) * CurScale * longint'(s2_vcode_q));
 
   a_current_saturated :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && s2_vcode_q != '0 && dom_cur == '1 |->
-      longint'(s2_p25_q) >= longint'(dom_cur) * 2 * longint'(s2_vcode_q));
+      longint'(s2_p25_q) >= longint'(dom_cur) * CurScale * longint'(s2_vcode_q));
 
   a_current_no_voltage :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -5,20 +5,20 @@ module kpc_cur_lim_sust
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        bucket_i,
-    input  logic                        cur_valid_i,
-    input  cur_t   [Cfg.NumDomains-1:0] cur_i,
-    input  logic   [               6:0] sust_window_i,
-    input  logic   [              15:0] bucket_windows_i,
-    input  cur_t   [Cfg.NumDomains-1:0] sust_limit_i,
-    input  pwr_t   [Cfg.NumDomains-1:0] cap_min_i,
-    input  pwr_t   [Cfg.NumDomains-1:0] cap_max_i,
-    input  vcode_t [Cfg.NumDomains-1:0] vcode_i,
-    output pwr_t   [Cfg.NumDomains-1:0] dom_cap_o,
-    output pwr_t   [Cfg.NumDomains-1:0] dom_sust_pwr_o,
-    output logic   [Cfg.NumDomains-1:0] sust_active_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              bucket_i,
+    input  logic                              cur_valid_i,
+    input  cur_t         [Cfg.NumDomains-1:0] cur_i,
+    input  sust_window_t                      sust_window_i,
+    input  time_t                             bucket_windows_i,
+    input  cur_t         [Cfg.NumDomains-1:0] sust_limit_i,
+    input  pwr_t         [Cfg.NumDomains-1:0] cap_min_i,
+    input  pwr_t         [Cfg.NumDomains-1:0] cap_max_i,
+    input  vcode_t       [Cfg.NumDomains-1:0] vcode_i,
+    output pwr_t         [Cfg.NumDomains-1:0] dom_cap_o,
+    output pwr_t         [Cfg.NumDomains-1:0] dom_sust_pwr_o,
+    output logic         [Cfg.NumDomains-1:0] sust_active_o
 );
 
   localparam int unsigned ND = Cfg.NumDomains;
@@ -34,7 +34,7 @@ module kpc_cur_lim_sust
   localparam int unsigned ScaleShift = 16;
   localparam int unsigned RawW = QvW + ScaleW;
   // 0.08 W per A and code, scaled by 2^16 and rounded down so the cap errs low
-  localparam logic [ScaleW-1:0] PwrPerCurCode = 13'd5242;
+  localparam logic [ScaleW-1:0] PwrPerCurCode = ScaleW'(5242);
 
   typedef logic [BucketW-1:0] bucket_t;
   typedef logic [RunW-1:0] run_t;
@@ -88,7 +88,7 @@ module kpc_cur_lim_sust
   wln_t                         wln_q;
   bucket_t                      head_q;
   cur_t                         limit_q;
-  logic        [          15:0] divisor_q;
+  time_t                        divisor_q;
   vcode_t                       vcode_q;
   logic        [       QvW-1:0] qv_q;
   logic                         active_q;
@@ -259,7 +259,7 @@ module kpc_cur_lim_sust
 
   kpc_div #(
       .DividendW(BucketW),
-      .DivisorW (16)
+      .DivisorW (TimeW)
   ) u_div (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

@@ -7,37 +7,36 @@ module kpc_dvfs_fsm
     parameter type vr_req_t = kpc_pkg::vr_req_t,
     parameter type cg_req_t = kpc_pkg::cg_req_t
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              launch_en_i,
-    input  logic              period_i,
-    input  vf_table_t         vf_min_i,
-    input  vf_table_t         vf_prog_i,
-    input  logic              raise_i,
-    input  vcode_t            vf_guard_i,
-    input  logic       [15:0] hs_timeout_i,
-    input  ratio_t            therm_ceil_i,
-    input  ratio_t            therm_floor_i,
-    input  logic              ratio_valid_i,
-    input  ratio_t            pi_ratio_i,
-    input  logic              warn_i,
-    input  logic              floor_i,
-    input  logic              stretch_i,
-    input  logic              peak_i,
-    input  logic              ack_i,
-    input  logic              lock_i,
-    output vr_req_t           vr_req_o,
-    output cg_req_t           cg_req_o,
-    output dom_state_t        state_o,
-    output logic              held_o,
-    output logic              timeout_o,
-    output logic              idle_o,
-    output logic              ready_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       launch_en_i,
+    input  logic       period_i,
+    input  vf_table_t  vf_min_i,
+    input  vf_table_t  vf_prog_i,
+    input  logic       raise_i,
+    input  vcode_t     vf_guard_i,
+    input  time_t      hs_timeout_i,
+    input  ratio_t     therm_ceil_i,
+    input  ratio_t     therm_floor_i,
+    input  logic       ratio_valid_i,
+    input  ratio_t     pi_ratio_i,
+    input  logic       warn_i,
+    input  logic       floor_i,
+    input  logic       stretch_i,
+    input  logic       peak_i,
+    input  logic       ack_i,
+    input  logic       lock_i,
+    output vr_req_t    vr_req_o,
+    output cg_req_t    cg_req_o,
+    output dom_state_t state_o,
+    output logic       held_o,
+    output logic       timeout_o,
+    output logic       idle_o,
+    output logic       ready_o
 );
 
   localparam ratio_t BootRatio = ratio_t'(Cfg.BootRatio);
   localparam ratio_t TopRatio = ratio_t'(NumRatios - 1);
-  localparam int unsigned AgeW = 16;
 
   typedef enum logic [1:0] {
     HsIdle,
@@ -53,7 +52,7 @@ module kpc_dvfs_fsm
     SyncRun
   } sync_e;
 
-  typedef logic [AgeW-1:0] age_t;
+  typedef time_t age_t;
 
   // Required code of a ratio, table minimum plus guardband
   function automatic vcode_t need_code(input vcode_t table_min, input vcode_t guard);

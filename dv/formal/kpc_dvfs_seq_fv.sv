@@ -10,7 +10,7 @@ module kpc_dvfs_seq_fv
     input logic                   period_i,
     input logic                   dvfs_en_i,
     input vcode_t                 vf_guard_i,
-    input logic      [      15:0] hs_timeout_i,
+    input time_t                  hs_timeout_i,
     input vf_table_t              vf_min_i,
     input ratio_t    [NumDom-1:0] therm_ceil_i,
     input ratio_t    [NumDom-1:0] therm_floor_i,
