@@ -29,7 +29,8 @@ below, three at a time (``FORMAL_JOBS``), prints the result and run time of
 each, and fails when any task ends in anything but a pass (a failed proof, an
 unreached cover, an error or a timeout). Each task is stopped after
 ``FORMAL_TIMEOUT`` seconds (540 by default). The work directories and logs
-are placed in ``build/formal``. A full run takes about 9.5 minutes, most of it the allocator task running to its limit.
+are placed in ``build/formal``. A full run takes at least as long as the
+allocator task, which runs to its limit.
 
 The second builds the three property testbenches and runs each on seeds 1, 2
 and 3 (``SEEDS``).
@@ -38,7 +39,10 @@ Results
 -------
 
 The run times below were measured on the shared 8-core build machine with
-other jobs running.
+other jobs running. The sequencer tasks were run with ``sby`` directly. Their
+wall times on the loaded machine exceed the 540 s default of
+``FORMAL_TIMEOUT``, so raise it when you run them through ``make formal`` on
+a busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -57,12 +61,12 @@ other jobs running.
    * - ``kpc_dvfs_seq`` ``prove2``
      - smtbmc, bitwuzla
      - 2 domains, full table
-     - 160 s
+     - 1083 s (453 s of CPU)
      - proved (k-induction, k = 4)
    * - ``kpc_dvfs_seq`` ``cover``
      - smtbmc, bitwuzla
      - 1 domain
-     - 8 s
+     - 87 s
      - every cover reached by step 11
    * - ``kpc_droop_resp`` ``level``
      - abc pdr
