@@ -166,12 +166,11 @@ class slow_peak_current extends slow_test_base;
           if (thr_seen(d, pend_end, pend_end + window + 4, at)) begin
             if (int'(at) - int'(pend_end) > sock_land_max)
               sock_land_max = int'(at) - int'(pend_end);
-            // The socket flag is set 198 cycles after the strobe and held to the next check
-            check(thr_at(d, pend_end + 205), $sformatf(
-                  "socket above the platform limit in the window ending at cycle %0d, domain %0d not throttled at cycle %0d",
+            // The flag of the window's last evaluation holds until the next window's first record
+            check(thr_at(d, pend_end), $sformatf(
+                  "socket above the platform limit in the window ending at cycle %0d, domain %0d not throttled at the window end",
                   pend_end,
-                  d,
-                  pend_end + 205
+                  d
                   ));
           end else begin
             error($sformatf(
