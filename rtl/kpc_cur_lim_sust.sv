@@ -5,21 +5,20 @@ module kpc_cur_lim_sust
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          bucket_i,
-    input  logic                          cur_valid_i,
-    input  dom_idx_t                      cur_dom_i,
-    input  cur_t                          cur_i,
-    input  logic                          win_done_i,
-    input  logic     [               6:0] sust_window_i,
-    input  logic     [              15:0] bucket_windows_i,
-    input  cur_t     [Cfg.NumDomains-1:0] sust_limit_i,
-    input  pwr_t     [Cfg.NumDomains-1:0] cap_min_i,
-    input  pwr_t     [Cfg.NumDomains-1:0] cap_max_i,
-    input  vcode_t   [Cfg.NumDomains-1:0] vcode_i,
-    output pwr_t     [Cfg.NumDomains-1:0] dom_cap_o,
-    output logic     [Cfg.NumDomains-1:0] sust_active_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              bucket_i,
+    input  logic                              cur_valid_i,
+    input  cur_t         [Cfg.NumDomains-1:0] cur_i,
+    input  sust_window_t                      sust_window_i,
+    input  time_t                             bucket_windows_i,
+    input  cur_t         [Cfg.NumDomains-1:0] sust_limit_i,
+    input  pwr_t         [Cfg.NumDomains-1:0] cap_min_i,
+    input  pwr_t         [Cfg.NumDomains-1:0] cap_max_i,
+    input  vcode_t       [Cfg.NumDomains-1:0] vcode_i,
+    output pwr_t         [Cfg.NumDomains-1:0] dom_cap_o,
+    output pwr_t         [Cfg.NumDomains-1:0] dom_sust_pwr_o,
+    output logic         [Cfg.NumDomains-1:0] sust_active_o
 );
 
   localparam int unsigned ND = Cfg.NumDomains;
@@ -35,7 +34,7 @@ module kpc_cur_lim_sust
   localparam int unsigned ScaleShift = 16;
   localparam int unsigned RawW = QvW + ScaleW;
   // 0.08 W per A and code, scaled by 2^16 and rounded down so the cap errs low
-  localparam logic [ScaleW-1:0] PwrPerCurCode = 13'd5242;
+  localparam logic [ScaleW-1:0] PwrPerCurCode = ScaleW'(5242);
 
   typedef logic [BucketW-1:0] bucket_t;
   typedef logic [RunW-1:0] run_t;
@@ -64,6 +63,7 @@ module kpc_cur_lim_sust
   // Bucket accumulators
   bucket_t     [        ND-1:0] acc_q;
   logic                         bucket_pend_q;
+  logic                         win_done_q;
 
   // Ring state
   ring_state_e                  ring_state_q;
@@ -88,12 +88,14 @@ module kpc_cur_lim_sust
   wln_t                         wln_q;
   bucket_t                      head_q;
   cur_t                         limit_q;
-  logic        [          15:0] divisor_q;
+  time_t                        divisor_q;
   vcode_t                       vcode_q;
   logic        [       QvW-1:0] qv_q;
   logic                         active_q;
   raw_t                         raw_q;
+  pwr_t                         limit_pwr_q;
   pwr_t        [        ND-1:0] cap_q;
+  pwr_t        [        ND-1:0] sust_pwr_q;
   logic        [        ND-1:0] cap_valid_q;
   logic        [        ND-1:0] sust_q;
 
@@ -106,8 +108,8 @@ module kpc_cur_lim_sust
   logic                         ram_req;
   logic                         ram_we;
   addr_t                        ram_addr;
-  bucket_t                      acc_sum;
-  logic                         acc_carry;
+  bucket_t     [        ND-1:0] acc_sum;
+  logic        [        ND-1:0] acc_carry;
   bucket_t                      old_bucket;
   run_t                         run_next;
   ring_count_t                  next_eff;
@@ -120,16 +122,21 @@ module kpc_cur_lim_sust
   cur_t                         allowed;
   pwr_t                         raw_pwr;
   pwr_t                         cap_lo;
+  pwr_t                         cap_hi;
   pwr_t                         cap_next;
 
-  // Accumulate each window current into its bucket, saturating
-  assign {acc_carry, acc_sum} = {1'b0, acc_q[cur_dom_i]} + (BucketW + 1)'(cur_i);
+  // Accumulate each window's currents into the bucket, saturating
+  for (genvar d = 0; d < ND; d++) begin : g_acc
+    assign {acc_carry[d], acc_sum[d]} = {1'b0, acc_q[d]} + (BucketW + 1)'(cur_i[d]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q         <= '0;
       bucket_pend_q <= 1'b0;
+      win_done_q    <= 1'b0;
     end else begin
+      win_done_q <= cur_valid_i;
       if (bucket_i) begin
         bucket_pend_q <= 1'b1;
       end else if (close) begin
@@ -138,13 +145,15 @@ module kpc_cur_lim_sust
       if (ring_done_q) begin
         acc_q <= '0;
       end else if (cur_valid_i) begin
-        acc_q[cur_dom_i] <= acc_carry ? '1 : acc_sum;
+        for (int unsigned d = 0; d < ND; d++) begin
+          acc_q[d] <= acc_carry[d] ? '1 : acc_sum[d];
+        end
       end
     end
   end
 
-  // Close a bucket when the check of its last window has finished
-  assign close = (ring_state_q == RingIdle) && win_done_i && bucket_pend_q;
+  // Close a bucket in the cycle after its last window was added
+  assign close = (ring_state_q == RingIdle) && win_done_q && bucket_pend_q;
   always_comb begin
     new_window = ring_count_t'(sust_window_i);
     if (new_window == '0) begin
@@ -250,7 +259,7 @@ module kpc_cur_lim_sust
 
   kpc_div #(
       .DividendW(BucketW),
-      .DivisorW (16)
+      .DivisorW (TimeW)
   ) u_div (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -262,10 +271,14 @@ module kpc_cur_lim_sust
       .quotient_o(div_quot)
   );
 
-  assign allowed  = (div_quot > bucket_t'({CurW{1'b1}})) ? '1 : cur_t'(div_quot);
+  // Allow no more than the limit, so no bucket borrows from later ones
+  assign allowed  = (div_quot > bucket_t'(limit_q)) ? limit_q : cur_t'(div_quot);
   assign raw_pwr  = pwr_t'(raw_q >> ScaleShift);
+
+  // Clamp to the management range, then to the limit's own power
   assign cap_lo   = (raw_pwr < cap_min_i[cap_dom_q]) ? cap_min_i[cap_dom_q] : raw_pwr;
-  assign cap_next = (cap_lo > cap_max_i[cap_dom_q]) ? cap_max_i[cap_dom_q] : cap_lo;
+  assign cap_hi   = (cap_lo > cap_max_i[cap_dom_q]) ? cap_max_i[cap_dom_q] : cap_lo;
+  assign cap_next = (cap_hi > limit_pwr_q) ? limit_pwr_q : cap_hi;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +295,9 @@ module kpc_cur_lim_sust
       qv_q         <= '0;
       active_q     <= 1'b0;
       raw_q        <= '0;
+      limit_pwr_q  <= '0;
       cap_q        <= '0;
+      sust_pwr_q   <= '0;
       cap_valid_q  <= '0;
       sust_q       <= '0;
     end else begin
@@ -308,14 +323,18 @@ module kpc_cur_lim_sust
           wln_q       <= wln_t'(ln_q) * wln_t'(eff_window_q);
           cap_state_q <= CapHeadroom;
         end
+        // Convert the limit itself while the divider runs
         CapHeadroom: begin
           head_q      <= (head_full > wln_t'({BucketW{1'b1}})) ? '1 : bucket_t'(head_full);
+          qv_q        <= QvW'(limit_q) * QvW'(vcode_q);
           cap_state_q <= CapStart;
         end
         CapStart: begin
+          raw_q       <= raw_t'(qv_q) * raw_t'(PwrPerCurCode);
           cap_state_q <= CapWait;
         end
         CapWait: begin
+          limit_pwr_q <= raw_pwr;
           if (div_done) begin
             qv_q        <= QvW'(allowed) * QvW'(vcode_q);
             active_q    <= (allowed < limit_q);
@@ -328,6 +347,7 @@ module kpc_cur_lim_sust
         end
         CapWrite: begin
           cap_q[cap_dom_q]       <= cap_next;
+          sust_pwr_q[cap_dom_q]  <= limit_pwr_q;
           cap_valid_q[cap_dom_q] <= 1'b1;
           sust_q[cap_dom_q]      <= active_q;
           if (cap_dom_q != dom_idx_t'(ND - 1)) begin
@@ -350,7 +370,8 @@ module kpc_cur_lim_sust
   for (genvar d = 0; d < ND; d++) begin : g_out
     assign dom_cap_o[d] = cap_valid_q[d] ? cap_q[d] : cap_max_i[d];
   end
-  assign sust_active_o = sust_q;
+  assign sust_active_o  = sust_q;
+  assign dom_sust_pwr_o = sust_pwr_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -377,8 +398,17 @@ module kpc_cur_lim_sust
 
   a_cap_within_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cap_state_q == CapWrite |-> cap_next <= cap_max_i[cap_dom_q]
-      && (cap_next >= cap_min_i[cap_dom_q] || cap_min_i[cap_dom_q] > cap_max_i[cap_dom_q]));
+      cap_state_q == CapWrite |-> cap_next <= cap_max_i[cap_dom_q] && cap_next <= limit_pwr_q
+      && (cap_next >= cap_min_i[cap_dom_q] || cap_min_i[cap_dom_q] > cap_max_i[cap_dom_q]
+      || cap_min_i[cap_dom_q] > limit_pwr_q));
+
+  a_allowance_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_state_q == CapWait && div_done |-> allowed <= limit_q);
+
+  a_cap_within_limit_power :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_state_q == CapWrite |-> raw_pwr <= limit_pwr_q);
 `endif
 
 endmodule
