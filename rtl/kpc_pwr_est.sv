@@ -17,6 +17,7 @@ module kpc_pwr_est
     input  temp_t       [Cfg.NumSensors-1:0]                    temp_i,
     input  logic        [  Cfg.NumCores-1:0]                    evt_valid_i,
     input  delta_t      [  Cfg.NumCores-1:0][Cfg.NumEvents-1:0] evt_delta_i,
+    input  disp_t       [  Cfg.NumCores-1:0]                    dispatch_i,
     // Per-estimate record
     output est_rec_t                                            est_o,
     output pwr_core_t   [  Cfg.NumCores-1:0]                    core_est_o,
@@ -46,13 +47,19 @@ module kpc_pwr_est
   localparam int unsigned PairW = LaneW + 1;
   localparam int unsigned DynSumW = PairW + 1;
   localparam int unsigned Beats = 10;
+  localparam int unsigned IdleRefW = PwrCoreW + DispW;
 
   typedef logic [CoreW-1:0] core_t;
   typedef logic [LaneW-1:0] lane_sum_t;
   typedef logic [PairW-1:0] pair_sum_t;
   typedef logic [DynSumW-1:0] dyn_sum_t;
+  typedef logic [IdleRefW-1:0] idle_ref_t;
 
   localparam core_t LastCore = core_t'(NC - 1);
+
+  function automatic disp_t disp_min(disp_t a, disp_t b);
+    return (a < b) ? a : b;
+  endfunction
 
   // Beats of an estimate, beat n is cycle n+1 after its grant
   localparam int BeatSelFirst = 0;
@@ -66,6 +73,8 @@ module kpc_pwr_est
   delta_t    [            NC-1:0][NE-1:0] capture_q;
   logic      [            NC-1:0]         pending_q;
   logic      [            NC-1:0]         overrun_q;
+  disp_t     [            NC-1:0]         lim_run_q;
+  disp_t     [            NC-1:0]         lim_cap_q;
 
   // Round-robin scheduler
   core_t                                  last_q;
@@ -80,14 +89,18 @@ module kpc_pwr_est
   delta_t    [NumEventsFixed-1:0]         grant_deltas;
   vcode_t                                 grant_vcode;
   temp_t                                  grant_temp;
+  disp_t                                  grant_lim;
 
   // Granted core
   delta_t    [NumEventsFixed-1:0]         work_q;
   vcode_t                                 vcode_q;
   temp_t                                  temp_q;
+  disp_t                                  lim_q;
   core_t                                  core_q;
   core_t                                  core_mid_q;
+  disp_t                                  lim_mid_q;
   core_t                                  core_out_q;
+  disp_t                                  lim_out_q;
   logic      [         Beats-1:0]         beat_q;
 
   // Multiply-accumulate lanes
@@ -103,11 +116,13 @@ module kpc_pwr_est
   pwr_core_t                              leak;
   logic      [        PwrCoreW:0]         total_sum;
   pwr_core_t                              total;
+  idle_ref_t                              idle_ref_q;
+  idle_ref_t                              dyn_scaled;
 
   // Published estimates
   est_rec_t                               est_q;
   pwr_core_t [            NC-1:0]         core_est_q;
-  pwr_core_t [            NC-1:0]         dyn_last_q;
+  pwr_core_t [            NC-1:0]         core_leak_q;
   logic      [            NC-1:0]         idle_q;
 
   logic                                   unused_tick;
@@ -131,6 +146,23 @@ module kpc_pwr_est
       for (int c = 0; c < NC; c++) begin
         pending_q[c] <= evt_valid_i[c] || (pending_q[c] && !(grant && pick_oh[c]));
         overrun_q[c] <= evt_valid_i[c] && pending_q[c] && !(grant && pick_oh[c]);
+      end
+    end
+  end
+
+  // Track the lowest dispatch limit since each core's last strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lim_run_q <= '{default: DispFull};
+      lim_cap_q <= '{default: DispFull};
+    end else begin
+      for (int c = 0; c < NC; c++) begin
+        if (evt_valid_i[c]) begin
+          lim_cap_q[c] <= disp_min(lim_run_q[c], dispatch_i[c]);
+          lim_run_q[c] <= dispatch_i[c];
+        end else begin
+          lim_run_q[c] <= disp_min(lim_run_q[c], dispatch_i[c]);
+        end
       end
     end
   end
@@ -176,11 +208,13 @@ module kpc_pwr_est
     grant_deltas = '0;
     grant_vcode  = '0;
     grant_temp   = '0;
+    grant_lim    = '0;
     for (int c = 0; c < NC; c++) begin
       if (pick_oh[c]) begin
         grant_deltas[NE-1:0] |= capture_q[c];
         grant_vcode |= core_vcode[c];
         grant_temp |= temp_i[c];
+        grant_lim |= lim_cap_q[c];
       end
     end
   end
@@ -190,6 +224,7 @@ module kpc_pwr_est
       work_q  <= grant_deltas;
       vcode_q <= grant_vcode;
       temp_q  <= grant_temp;
+      lim_q   <= grant_lim;
       core_q  <= pick;
     end
   end
@@ -206,9 +241,11 @@ module kpc_pwr_est
   always_ff @(posedge clk_i) begin
     if (beat_q[BeatSelLast]) begin
       core_mid_q <= core_q;
+      lim_mid_q  <= lim_q;
     end
     if (beat_q[BeatSum]) begin
       core_out_q <= core_mid_q;
+      lim_out_q  <= lim_mid_q;
     end
   end
 
@@ -273,39 +310,35 @@ module kpc_pwr_est
     end
   end
 
+  // Scale the idle threshold by the window's lowest limit
+  always_ff @(posedge clk_i) begin
+    if (beat_q[BeatShift]) begin
+      idle_ref_q <= IdleRefW'(glob_i.idle_thr) * IdleRefW'(lim_out_q);
+    end
+  end
+
+  assign dyn_scaled = IdleRefW'(dyn_q) * IdleRefW'(DispFull);
+
   // Add leakage and saturate
-  assign total_sum = {1'b0, dyn_q} + {1'b0, leak};
-  assign total     = total_sum[PwrCoreW] ? '1 : total_sum[PwrCoreW-1:0];
+  assign total_sum  = {1'b0, dyn_q} + {1'b0, leak};
+  assign total      = total_sum[PwrCoreW] ? '1 : total_sum[PwrCoreW-1:0];
 
   // Publish the estimate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      est_q      <= '0;
-      core_est_q <= '0;
-      dyn_last_q <= '0;
+      est_q       <= '0;
+      core_est_q  <= '0;
+      core_leak_q <= '0;
+      idle_q      <= '0;
     end else begin
       est_q.valid <= beat_q[BeatPublish];
       if (beat_q[BeatPublish]) begin
-        est_q.core             <= core_idx_t'(core_out_q);
-        est_q.dyn              <= dyn_q;
-        est_q.total            <= total;
-        core_est_q[core_out_q] <= total;
-        dyn_last_q[core_out_q] <= dyn_q;
-      end
-    end
-  end
-
-  // Compare the latest dynamic estimate with the idle threshold
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_q <= '0;
-    end else begin
-      for (int c = 0; c < NC; c++) begin
-        if (beat_q[BeatPublish] && core_out_q == core_t'(c)) begin
-          idle_q[c] <= dyn_q < glob_i.idle_thr;
-        end else begin
-          idle_q[c] <= dyn_last_q[c] < glob_i.idle_thr;
-        end
+        est_q.core              <= core_idx_t'(core_out_q);
+        est_q.dyn               <= dyn_q;
+        est_q.total             <= total;
+        core_est_q[core_out_q]  <= total;
+        core_leak_q[core_out_q] <= total - dyn_q;
+        idle_q[core_out_q]      <= dyn_scaled < idle_ref_q;
       end
     end
   end
@@ -329,15 +362,12 @@ module kpc_pwr_est
       .part_avg_o    (part_avg_o)
   );
 
-  assign est_o      = est_q;
-  assign core_est_o = core_est_q;
+  assign est_o       = est_q;
+  assign core_est_o  = core_est_q;
 
-  // Latest leakage of each core, its total less its dynamic part
-  for (genvar c = 0; c < NC; c++) begin : g_core_leak
-    assign core_leak_o[c] = core_est_q[c] - dyn_last_q[c];
-  end
-  assign idle_o     = idle_q;
-  assign overrun_o  = overrun_q;
+  assign core_leak_o = core_leak_q;
+  assign idle_o      = idle_q;
+  assign overrun_o   = overrun_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -379,6 +409,9 @@ module kpc_pwr_est
   ));
   a_est_core :
   assert property (@(posedge clk_i) disable iff (!rst_ni) est_q.valid |-> int'(est_q.core) < NC);
+  a_idle_zero_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_q[BeatPublish] && (lim_out_q == '0) |-> !(dyn_scaled < idle_ref_q));
   a_overrun_was_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |overrun_q |-> $past(
       |(pending_q & evt_valid_i)

@@ -247,6 +247,7 @@ module kpc_top
       .temp_i        (temp),
       .evt_valid_i   (evt_valid),
       .evt_delta_i   (evt_delta),
+      .dispatch_i    (dispatch),
       .est_o         (est),
       .core_est_o    (core_est),
       .idle_o        (idle),

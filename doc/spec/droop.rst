@@ -268,7 +268,11 @@ count ``G`` and a round-robin pointer ``p``. Its slow target is
 
 ``S[c] = min(peak_thr_i[d] ? throttle_level : 15, max(guard_cap_i[c], 1), idle_i[c] ? wake_level : 15)``
 
-with ``throttle_level`` and ``wake_level`` from the global registers. A
+with ``throttle_level`` and ``wake_level`` from the global registers.
+``idle_i`` is the idle flag of ``kpc_pwr_est``, which compares a core's
+activity with the threshold scaled by the lowest dispatch limit of its window
+(see Power estimation, Idle). A core held at ``wake_level`` that still issues
+work therefore leaves idle at its next estimate. A
 ``guard_cap_i`` of 0 is treated as 1, because the budget guard may slow a
 core but must never stop it. ``throttle_level``, ``wake_level`` and
 ``droop_disp`` are used as written, 0 included.

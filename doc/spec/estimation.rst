@@ -36,8 +36,10 @@ dom_state_i    in    dom_state_t [NumDomains]          vcode is the domain volta
 temp_i         in    temp_t [NumSensors]               Screened temperature code of each core
 evt_valid_i    in    logic [NumCores]                  Event strobe of each core
 evt_delta_i    in    delta_t [NumCores][NumEvents]     Event deltas, 16-bit unsigned
+dispatch_i     in    disp_t [NumCores]                 Dispatch limit at the core pins
 est_o          out   est_rec_t                         One-cycle record per finished estimate
 core_est_o     out   pwr_core_t [NumCores]             Latest total estimate of each core
+core_leak_o    out   pwr_core_t [NumCores]             Latest leakage of each core (total less dyn)
 idle_o         out   logic [NumCores]                  Core idle flags
 overrun_o      out   logic [NumCores]                  One-cycle pulse per overwritten capture
 win_valid_o    out   logic                             One-cycle pulse, window sums ready
@@ -138,17 +140,60 @@ Total and published record
 
 In cycle g+11 the unit drives est_o.valid high for one cycle with est_o.core =
 c, est_o.dyn = dyn and est_o.total = total. In the same cycle core_est_o[c]
-changes to total and idle_o[c] takes the new idle value. est_o.valid is low in
-every other cycle, and at most one record is valid in any cycle.
+changes to total, core_leak_o[c] changes to total - dyn and idle_o[c] takes
+the new idle value. est_o.valid is low in every other cycle, and at most one
+record is valid in any cycle.
+
+core_leak_o[c] is the leakage part of the core's latest total. It equals leak
+unless the total saturated, and the allocator reserves it for the core.
 
 Idle
 ~~~~
 
-The unit keeps the latest dynamic estimate of every core (0 after reset).
-idle_o[c] in cycle t+1 is 1 when that value, as it stands in cycle t+1, is
-below glob_i.idle_thr as seen in cycle t. A new estimate therefore updates
-idle_o in the cycle it appears on est_o, and a change of idle_thr shows one
-cycle later. idle_o is 0 during reset and in the first cycle after it.
+A core is idle when its dynamic power per permitted dispatch slot is below
+the idle threshold. Activity is measured with the limit the core ran under,
+so a core held at the wake level is judged by what it does with the slots it
+has, and a core that wants to run leaves idle.
+
+The unit tracks the lowest dispatch limit at the core pins (dispatch_i[c])
+over each core's measured window. The window of a strobe in cycle t runs from
+the core's previous strobe cycle to cycle t, both included, or from the first
+cycle after reset for the first strobe. The lowest limit Lw is captured with
+the deltas and follows them. A strobe that overwrites a pending capture
+replaces Lw too, and a grant takes the Lw of the deltas it takes. In cycle
+g+11, when the record appears, idle_o[c] changes to
+
+.. code-block:: text
+
+   idle = (dyn * 15 < idle_thr * Lw)          idle_thr = glob_i.idle_thr in cycle g+9
+
+Both products are exact 20-bit values. At a limit of 15 for the whole window
+this is dyn < idle_thr, and at a lower limit the threshold is scaled down by
+Lw/15. idle_o[c] holds between records, so a new idle_thr takes effect at the
+core's next record. idle_o is 0 during reset and until the core's first
+record.
+
+The lowest limit of the window is used, not the last or the average, because
+it gives the smallest threshold of any limit in force. A window that was
+partly spent at a low limit (a wake ramp, a droop throttle) can therefore only
+make the core look busier. If the core's activity is in proportion to its
+limit, and its dynamic power at a limit of 15 is at least idle_thr, it is not
+idle after any record, whatever limits it ran under.
+
+A limit of 0 anywhere in the window makes Lw = 0, and the core is not idle
+whatever its activity, because such a window carries no information about
+demand. The core is released and its next window decides again. An idle_thr
+of 0 turns idle detection off.
+
+============================================ ========= ==================== ========
+Case (idle_thr = 512, 0.5 W)                 dyn       Lw                   idle
+============================================ ========= ==================== ========
+Thread at full limit, 3 W                    3072      15                   0
+Same thread held at wake level 2, 0.4 W      410       2 (6150 vs 1024)     0
+Memory-stalled core, 0.3 W at full limit     307       15 (4605 vs 7680)    1
+No events                                    0         2                    1
+Any activity, limit 0 seen in the window     any       0                    0
+============================================ ========= ==================== ========
 
 Accuracy
 ~~~~~~~~
@@ -229,7 +274,7 @@ Event                                                Cycle
 ==================================================== =====================
 Strobe of core c, no other core pending              t
 Grant, voltage and temperature sampled               g = t+1
-Record on est_o, core_est_o and idle_o change        g+11
+Record on est_o, core_est_o, core_leak_o, idle_o     g+11
 Overrun pulse for a strobe in cycle t                t+1
 Window strobe, snapshot of core_est_o and map        w
 win_valid_o, window sums change                      w+NumCores+3
@@ -258,6 +303,7 @@ average sweep always finish before the next strobe.
 Reset
 -----
 
-Reset clears every pending mark, estimate, period sum, window sum and average
-to 0, and the next grant goes to the lowest-numbered pending core.
+Reset clears every pending mark, estimate, idle flag, period sum, window sum and
+average to 0, sets the lowest-limit trackers to 15, and the next grant goes to
+the lowest-numbered pending core.
 Strobes while reset is asserted are ignored. All outputs are 0 during reset.
