@@ -66,6 +66,9 @@ module kpc_pwr_est_sum
   pwr_t                                      socket_acc_q;
   sum_t       [                      NC-1:0] psum_q;
   sum_t                                      psum_next;
+  logic                                      psum_wr;
+  core_t                                     psum_idx;
+  sum_t                                      psum_wdata;
   logic                                      win_pub_q;
 
   // Average pipeline
@@ -253,15 +256,18 @@ module kpc_pwr_est_sum
 
   // Update the period sums. During a period sweep each sum holds its core's
   // average until publication, which saves a second 32-entry staging array.
+  // The sweep writes only outside period sweeps, so one write port serves both.
+  assign psum_wr    = period_q ? avg_valid_q : rd_valid_q;
+  assign psum_idx   = period_q ? avg_core_q : rd_core_q;
+  assign psum_wdata = period_q ? sum_t'(avg_q) : psum_next;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       psum_q <= '0;
     end else if (avg_pub_q) begin
       psum_q <= '0;
-    end else if (avg_valid_q) begin
-      psum_q[avg_core_q] <= SumW'(avg_q);
-    end else if (rd_valid_q && !period_q) begin
-      psum_q[rd_core_q] <= psum_next;
+    end else if (psum_wr) begin
+      psum_q[psum_idx] <= psum_wdata;
     end
   end
 
@@ -321,6 +327,8 @@ module kpc_pwr_est_sum
   assert property (@(posedge clk_i) disable iff (!rst_ni) period_i |-> window_i);
   a_sweep_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_i |-> !busy);
+  a_avg_in_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) avg_valid_q |-> period_q);
   a_avg_after_period :
   assert property (@(posedge clk_i) disable iff (!rst_ni) avg_pub_q |-> period_q);
   a_socket_sum :

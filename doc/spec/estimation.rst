@@ -116,9 +116,11 @@ Temperature ti = T[11:9]    tf = T[8:0], in 1/512   tj = ti + 1, or 7 when ti = 
 =========== =============== ======================= ===============================
 
 At the top segment of an axis the upper neighbour is the same point, so the
-value is flat across that segment. The interpolation uses three multiplies and
-rounds every step toward minus infinity (floor, an arithmetic right shift of a
-signed product):
+value is flat across that segment. The interpolator reads one temperature
+row of the table per cycle and interpolates a and b through one voltage
+multiplier in consecutive cycles, then b - a through the temperature
+multiplier. Every step rounds toward minus infinity (floor, an arithmetic
+right shift of a signed product):
 
 .. code-block:: text
 
@@ -128,8 +130,8 @@ signed product):
 
 L[v][t] is leak_i[v][t]. The differences are signed 17-bit values. Each of a, b
 and leak lies between the smallest and largest of the points it is built from,
-so leak always fits 16 bits and needs no saturation. The table is read in cycle
-g+1.
+so leak always fits 16 bits and needs no saturation. Row ti of the table is
+read in cycle g+1 and row tj in cycle g+2.
 
 Total and published record
 --------------------------
