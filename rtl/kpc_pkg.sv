@@ -330,4 +330,20 @@ package kpc_pkg;
   typedef logic [NumRatios-1:0][VcodeW-1:0] vf_table_t;
   typedef logic [BaselineEntries-1:0][CountW-1:0] baseline_t;
 
+  // Estimation
+  localparam int unsigned EstLanes = 4;
+  localparam int unsigned EstLaneEvents = NumEventsFixed / EstLanes;
+  localparam int unsigned EstLaneSelW = $clog2(EstLaneEvents);
+  localparam int unsigned EstProdW = DeltaW + WeightW;
+  localparam int unsigned EstLaneSumW = EstProdW + EstLaneSelW;
+  localparam int unsigned IdleRefW = PwrCoreW + DispW;  // idle threshold times a dispatch limit
+  localparam int unsigned PeriodSumW = 32;  // up to 65535 windows of 65535
+  localparam int unsigned RecipShift = RecipW - 1;
+
+  typedef logic [EstLaneSelW-1:0] est_lane_sel_t;
+  typedef logic [EstProdW-1:0] est_prod_t;
+  typedef logic [EstLaneSumW-1:0] est_lane_sum_t;
+  typedef logic [IdleRefW-1:0] idle_ref_t;
+  typedef logic [PeriodSumW-1:0] period_sum_t;
+
 endpackage

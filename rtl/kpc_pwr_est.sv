@@ -38,22 +38,18 @@ module kpc_pwr_est
   localparam int NC = Cfg.NumCores;
   localparam int NE = Cfg.NumEvents;
   localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
-  localparam int unsigned NumMacs = 4;
-  localparam int unsigned MacEvents = NumEventsFixed / NumMacs;
-  localparam int unsigned MacSelW = $clog2(MacEvents);
-  localparam int unsigned SlotCycles = MacEvents;
+  localparam int unsigned SlotCycles = EstLaneEvents;
   localparam int unsigned GapW = $clog2(SlotCycles);
-  localparam int unsigned LaneW = DeltaW + WeightW + MacSelW;
-  localparam int unsigned PairW = LaneW + 1;
+  localparam int unsigned PairW = EstLaneSumW + 1;
   localparam int unsigned DynSumW = PairW + 1;
   localparam int unsigned Beats = 10;
-  localparam int unsigned IdleRefW = PwrCoreW + DispW;
 
   typedef logic [CoreW-1:0] core_t;
-  typedef logic [LaneW-1:0] lane_sum_t;
+  typedef logic [GapW-1:0] gap_t;
+  typedef logic [Beats-1:0] beats_t;
   typedef logic [PairW-1:0] pair_sum_t;
   typedef logic [DynSumW-1:0] dyn_sum_t;
-  typedef logic [IdleRefW-1:0] idle_ref_t;
+  typedef logic [PwrCoreW:0] total_sum_t;
 
   localparam core_t LastCore = core_t'(NC - 1);
 
@@ -70,62 +66,62 @@ module kpc_pwr_est
   localparam int BeatPublish = 9;
 
   // Event capture
-  delta_t    [            NC-1:0][NE-1:0] capture_q;
-  logic      [            NC-1:0]         pending_q;
-  logic      [            NC-1:0]         overrun_q;
-  disp_t     [            NC-1:0]         lim_run_q;
-  disp_t     [            NC-1:0]         lim_cap_q;
+  delta_t        [            NC-1:0][NE-1:0] capture_q;
+  logic          [            NC-1:0]         pending_q;
+  logic          [            NC-1:0]         overrun_q;
+  disp_t         [            NC-1:0]         lim_run_q;
+  disp_t         [            NC-1:0]         lim_cap_q;
 
   // Round-robin scheduler
-  core_t                                  last_q;
-  logic      [          GapW-1:0]         gap_q;
-  logic      [            NC-1:0]         above_last;
-  logic      [            NC-1:0]         pending_above;
-  logic      [            NC-1:0]         candidates;
-  logic      [            NC-1:0]         pick_oh;
-  core_t                                  pick;
-  logic                                   grant;
-  vcode_t    [            NC-1:0]         core_vcode;
-  delta_t    [NumEventsFixed-1:0]         grant_deltas;
-  vcode_t                                 grant_vcode;
-  temp_t                                  grant_temp;
-  disp_t                                  grant_lim;
+  core_t                                      last_q;
+  gap_t                                       gap_q;
+  logic          [            NC-1:0]         above_last;
+  logic          [            NC-1:0]         pending_above;
+  logic          [            NC-1:0]         candidates;
+  logic          [            NC-1:0]         pick_oh;
+  core_t                                      pick;
+  logic                                       grant;
+  vcode_t        [            NC-1:0]         core_vcode;
+  delta_t        [NumEventsFixed-1:0]         grant_deltas;
+  vcode_t                                     grant_vcode;
+  temp_t                                      grant_temp;
+  disp_t                                      grant_lim;
 
   // Granted core
-  delta_t    [NumEventsFixed-1:0]         work_q;
-  vcode_t                                 vcode_q;
-  temp_t                                  temp_q;
-  disp_t                                  lim_q;
-  core_t                                  core_q;
-  core_t                                  core_mid_q;
-  disp_t                                  lim_mid_q;
-  core_t                                  core_out_q;
-  disp_t                                  lim_out_q;
-  logic      [         Beats-1:0]         beat_q;
+  delta_t        [NumEventsFixed-1:0]         work_q;
+  vcode_t                                     vcode_q;
+  temp_t                                      temp_q;
+  disp_t                                      lim_q;
+  core_t                                      core_q;
+  core_t                                      core_mid_q;
+  disp_t                                      lim_mid_q;
+  core_t                                      core_out_q;
+  disp_t                                      lim_out_q;
+  beats_t                                     beat_q;
 
   // Multiply-accumulate lanes
-  weight_t   [NumEventsFixed-1:0]         weights;
-  logic                                   mac_valid;
-  logic      [       MacSelW-1:0]         mac_event;
-  lane_sum_t [       NumMacs-1:0]         lane_sum;
-  pair_sum_t                              pair_lo_q;
-  pair_sum_t                              pair_hi_q;
-  dyn_sum_t                               dyn_sum_q;
-  dyn_sum_t                               dyn_shifted;
-  pwr_core_t                              dyn_q;
-  pwr_core_t                              leak;
-  logic      [        PwrCoreW:0]         total_sum;
-  pwr_core_t                              total;
-  idle_ref_t                              idle_ref_q;
-  idle_ref_t                              dyn_scaled;
+  weight_t       [NumEventsFixed-1:0]         weights;
+  logic                                       mac_valid;
+  est_lane_sel_t                              mac_event;
+  est_lane_sum_t [      EstLanes-1:0]         lane_sum;
+  pair_sum_t                                  pair_lo_q;
+  pair_sum_t                                  pair_hi_q;
+  dyn_sum_t                                   dyn_sum_q;
+  dyn_sum_t                                   dyn_shifted;
+  pwr_core_t                                  dyn_q;
+  pwr_core_t                                  leak;
+  total_sum_t                                 total_sum;
+  pwr_core_t                                  total;
+  idle_ref_t                                  idle_ref_q;
+  idle_ref_t                                  dyn_scaled;
 
   // Published estimates
-  est_rec_t                               est_q;
-  pwr_core_t [            NC-1:0]         core_est_q;
-  pwr_core_t [            NC-1:0]         core_leak_q;
-  logic      [            NC-1:0]         idle_q;
+  est_rec_t                                   est_q;
+  pwr_core_t     [            NC-1:0]         core_est_q;
+  pwr_core_t     [            NC-1:0]         core_leak_q;
+  logic          [            NC-1:0]         idle_q;
 
-  logic                                   unused_tick;
+  logic                                       unused_tick;
 
   assign unused_tick = tick_i.bucket;
 
@@ -192,7 +188,7 @@ module kpc_pwr_est
       gap_q  <= '0;
     end else if (grant) begin
       last_q <= pick;
-      gap_q  <= GapW'(SlotCycles - 1);
+      gap_q  <= gap_t'(SlotCycles - 1);
     end else if (gap_q != '0) begin
       gap_q <= gap_q - 1'b1;
     end
@@ -261,21 +257,19 @@ module kpc_pwr_est
     mac_event = '0;
     for (int b = BeatSelFirst; b <= BeatSelLast; b++) begin
       if (beat_q[b]) begin
-        mac_event |= MacSelW'(unsigned'(b - BeatSelFirst));
+        mac_event |= est_lane_sel_t'(unsigned'(b - BeatSelFirst));
       end
     end
   end
 
-  for (genvar m = 0; m < NumMacs; m++) begin : g_mac
-    kpc_pwr_est_mac #(
-        .Events(MacEvents)
-    ) u_mac (
+  for (genvar m = 0; m < EstLanes; m++) begin : g_mac
+    kpc_pwr_est_mac u_mac (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (mac_valid),
         .event_i (mac_event),
-        .delta_i (work_q[m*MacEvents+:MacEvents]),
-        .weight_i(weights[m*MacEvents+:MacEvents]),
+        .delta_i (work_q[m*EstLaneEvents+:EstLaneEvents]),
+        .weight_i(weights[m*EstLaneEvents+:EstLaneEvents]),
         .sum_o   (lane_sum[m])
     );
   end

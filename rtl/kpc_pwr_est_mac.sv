@@ -2,29 +2,24 @@
 
 module kpc_pwr_est_mac
   import kpc_pkg::*;
-#(
-    parameter int unsigned Events = 4,
-    localparam int unsigned EventSelW = (Events > 1) ? $clog2(Events) : 1,
-    localparam int unsigned ProdW = DeltaW + WeightW,
-    localparam int unsigned SumW = ProdW + EventSelW
-) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    valid_i,
-    input  logic    [EventSelW-1:0] event_i,
-    input  delta_t  [   Events-1:0] delta_i,
-    input  weight_t [   Events-1:0] weight_i,
-    output logic    [     SumW-1:0] sum_o
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              valid_i,
+    input  est_lane_sel_t                     event_i,
+    input  delta_t        [EstLaneEvents-1:0] delta_i,
+    input  weight_t       [EstLaneEvents-1:0] weight_i,
+    output est_lane_sum_t                     sum_o
 );
 
-  logic                sel_valid_q;
-  logic                sel_first_q;
-  delta_t              delta_q;
-  weight_t             weight_q;
-  logic                mul_valid_q;
-  logic                mul_first_q;
-  logic    [ProdW-1:0] prod_q;
-  logic    [ SumW-1:0] acc_q;
+  logic          sel_valid_q;
+  logic          sel_first_q;
+  delta_t        delta_q;
+  weight_t       weight_q;
+  logic          mul_valid_q;
+  logic          mul_first_q;
+  est_prod_t     prod_q;
+  est_lane_sum_t acc_q;
 
   // Select one event per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -48,7 +43,7 @@ module kpc_pwr_est_mac
   // Multiply
   always_ff @(posedge clk_i) begin
     if (sel_valid_q) begin
-      prod_q      <= ProdW'(delta_q) * ProdW'(weight_q);
+      prod_q      <= EstProdW'(delta_q) * EstProdW'(weight_q);
       mul_first_q <= sel_first_q;
     end
   end
@@ -56,7 +51,7 @@ module kpc_pwr_est_mac
   // Accumulate, restarting on the first event of a core
   always_ff @(posedge clk_i) begin
     if (mul_valid_q) begin
-      acc_q <= (mul_first_q ? '0 : acc_q) + SumW'(prod_q);
+      acc_q <= (mul_first_q ? '0 : acc_q) + EstLaneSumW'(prod_q);
     end
   end
 
@@ -67,7 +62,7 @@ module kpc_pwr_est_mac
   // Disable iff on the asynchronous reset is intended for these checks
   /* verilator lint_off SYNCASYNCNET */
   a_event_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> 32'(event_i) < Events);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(event_i) < int'(EstLaneEvents));
 `endif
 
 endmodule

@@ -26,78 +26,79 @@ module kpc_pwr_est_sum
   localparam int NP = Cfg.NumParts;
   localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
   localparam int unsigned DomW = (ND > 1) ? $clog2(ND) : 1;
-  localparam int unsigned SumW = 32;
+  localparam int unsigned SumW = PeriodSumW;
   localparam int unsigned HalfW = SumW / 2;
   localparam int unsigned HalfProdW = HalfW + RecipW;
-  localparam int unsigned RecipShift = 24;
+  localparam int unsigned ScaledW = HalfProdW - RecipShift + HalfW + 1;
 
   typedef logic [CoreW-1:0] core_t;
   typedef logic [DomW-1:0] dom_t;
-  typedef logic [SumW-1:0] sum_t;
+  typedef period_sum_t sum_t;
   typedef logic [HalfProdW-1:0] half_prod_t;
+  typedef logic [ScaledW-1:0] scaled_t;
 
   localparam core_t LastCore = core_t'(NC - 1);
 
   // Domain of each core
-  dom_t       [                      NC-1:0] core_dom;
+  dom_t       [NC-1:0] core_dom;
 
   // Snapshot taken at the window strobe
-  pwr_core_t  [                      NC-1:0] snap_q;
-  part_idx_t  [                      NC-1:0] map_snap_q;
-  logic                                      period_q;
-  recip_t                                    recip_q;
+  pwr_core_t  [NC-1:0] snap_q;
+  part_idx_t  [NC-1:0] map_snap_q;
+  logic                period_q;
+  recip_t              recip_q;
 
   // Sweep over the cores
-  logic                                      sweep_q;
-  core_t                                     sweep_core_q;
+  logic                sweep_q;
+  core_t               sweep_core_q;
 
   // Read stage
-  logic                                      rd_valid_q;
-  logic                                      rd_last_q;
-  core_t                                     rd_core_q;
-  dom_t                                      rd_dom_q;
-  pwr_core_t                                 rd_power_q;
-  part_idx_t                                 rd_part_q;
-  sum_t                                      rd_psum_q;
+  logic                rd_valid_q;
+  logic                rd_last_q;
+  core_t               rd_core_q;
+  dom_t                rd_dom_q;
+  pwr_core_t           rd_power_q;
+  part_idx_t           rd_part_q;
+  sum_t                rd_psum_q;
 
   // Window accumulators and period sums
-  pwr_t       [                      NP-1:0] part_acc_q;
-  pwr_t       [                      ND-1:0] dom_acc_q;
-  pwr_t                                      socket_acc_q;
-  sum_t       [                      NC-1:0] psum_q;
-  sum_t                                      psum_next;
-  logic                                      psum_wr;
-  core_t                                     psum_idx;
-  sum_t                                      psum_wdata;
-  logic                                      win_pub_q;
+  pwr_t       [NP-1:0] part_acc_q;
+  pwr_t       [ND-1:0] dom_acc_q;
+  pwr_t                socket_acc_q;
+  sum_t       [NC-1:0] psum_q;
+  sum_t                psum_next;
+  logic                psum_wr;
+  core_t               psum_idx;
+  sum_t                psum_wdata;
+  logic                win_pub_q;
 
   // Average pipeline
-  logic                                      tot_valid_q;
-  logic                                      tot_last_q;
-  core_t                                     tot_core_q;
-  sum_t                                      tot_q;
-  logic                                      mul_valid_q;
-  logic                                      mul_last_q;
-  core_t                                     mul_core_q;
-  half_prod_t                                prod_lo_q;
-  half_prod_t                                prod_hi_q;
-  logic       [HalfProdW-RecipShift+HalfW:0] scaled;
-  logic                                      avg_valid_q;
-  logic                                      avg_last_q;
-  core_t                                     avg_core_q;
-  pwr_core_t                                 avg_q;
-  part_idx_t                                 avg_part;
-  pwr_t       [                      NP-1:0] part_avg_acc_q;
-  logic                                      avg_pub_q;
+  logic                tot_valid_q;
+  logic                tot_last_q;
+  core_t               tot_core_q;
+  sum_t                tot_q;
+  logic                mul_valid_q;
+  logic                mul_last_q;
+  core_t               mul_core_q;
+  half_prod_t          prod_lo_q;
+  half_prod_t          prod_hi_q;
+  scaled_t             scaled;
+  logic                avg_valid_q;
+  logic                avg_last_q;
+  core_t               avg_core_q;
+  pwr_core_t           avg_q;
+  part_idx_t           avg_part;
+  pwr_t       [NP-1:0] part_avg_acc_q;
+  logic                avg_pub_q;
 
   // Published values
-  logic                                      win_valid_q;
-  pwr_t       [                      NP-1:0] part_pwr_q;
-  pwr_t       [                      ND-1:0] dom_pwr_q;
-  pwr_t                                      socket_pwr_q;
-  logic                                      avg_out_valid_q;
-  pwr_core_t  [                      NC-1:0] core_avg_q;
-  pwr_t       [                      NP-1:0] part_avg_q;
+  logic                win_valid_q;
+  pwr_t       [NP-1:0] part_pwr_q;
+  pwr_t       [ND-1:0] dom_pwr_q;
+  pwr_t                socket_pwr_q;
+  logic                avg_out_valid_q;
+  pwr_core_t  [NC-1:0] core_avg_q;
+  pwr_t       [NP-1:0] part_avg_q;
 
   for (genvar c = 0; c < NC; c++) begin : g_core_dom
     assign core_dom[c] = dom_t'(c / Cfg.CoresPerDomain);
@@ -216,9 +217,8 @@ module kpc_pwr_est_sum
   end
 
   // Combine the halves, floor((hi * 2^16 + lo) / 2^24)
-  assign scaled = $bits(
-      scaled
-  )'(((HalfProdW + 1)'(prod_hi_q) + (HalfProdW + 1)'(prod_lo_q >> HalfW)) >> (RecipShift - HalfW));
+  assign scaled = scaled_t'(((HalfProdW + 1)'(prod_hi_q) + (HalfProdW + 1)'(prod_lo_q >> HalfW))
+      >> (RecipShift - HalfW));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,7 +233,7 @@ module kpc_pwr_est_sum
   always_ff @(posedge clk_i) begin
     if (mul_valid_q) begin
       avg_core_q <= mul_core_q;
-      avg_q <= (|scaled[$bits(scaled)-1:PwrCoreW]) ? '1 : scaled[PwrCoreW-1:0];
+      avg_q <= (|scaled[ScaledW-1:PwrCoreW]) ? '1 : scaled[PwrCoreW-1:0];
     end
   end
 

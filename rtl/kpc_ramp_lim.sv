@@ -19,12 +19,15 @@ module kpc_ramp_lim
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned CPD = Cfg.CoresPerDomain;
   localparam int unsigned PosW = (CPD > 1) ? $clog2(CPD) : 1;
-  localparam int unsigned IntervalW = 16;
   localparam disp_t DispatchReset = disp_t'(Cfg.DispatchReset);
   localparam disp_t GuardFloor = disp_t'(1);
 
   typedef logic [PosW-1:0] pos_t;
-  typedef logic [IntervalW-1:0] interval_t;
+  typedef logic [PosW:0] pos_sum_t;
+  typedef logic [CPD-1:0] dom_cores_t;
+
+  localparam pos_t LastPos = pos_t'(CPD - 1);
+  localparam time_t TimeMax = '1;
 
   function automatic disp_t disp_min(disp_t a, disp_t b);
     return (a < b) ? a : b;
@@ -56,50 +59,66 @@ module kpc_ramp_lim
   assign wake_req = ~idle_i & (wake_q | idle_q);
   assign blocked  = wake_req & ~grant;
 
-  // Grant one wake per domain per stagger interval, round robin
-  interval_t [ND-1:0] stagger_q;
-  interval_t [ND-1:0] stagger_d;
-  pos_t      [ND-1:0] last_q;
-  pos_t      [ND-1:0] last_d;
+  // Compare counts with the interval less one, shared by every core.
+  // G + 1 >= I is G >= I - 1, and an interval of 0 always passes.
+  time_t stagger_last;
+  time_t ramp_last;
+  logic  stagger_any;
 
-  always_comb begin
-    int unsigned pos;
-    logic found;
-    grant     = '0;
-    stagger_d = stagger_q;
-    last_d    = last_q;
-    pos       = 0;
-    found     = 1'b0;
-    for (int unsigned d = 0; d < ND; d++) begin
-      found = 1'b0;
-      if ({1'b0, stagger_q[d]} + 1'b1 >= {1'b0, glob_i.stagger_interval}) begin
-        for (int unsigned k = 1; k <= CPD; k++) begin
-          pos = 32'(last_q[d]) + k;
-          if (pos >= CPD) begin
-            pos = pos - CPD;
-          end
-          if (!found && wake_req[d*CPD+pos]) begin
-            found            = 1'b1;
-            grant[d*CPD+pos] = 1'b1;
-            last_d[d]        = pos_t'(pos);
-          end
+  assign stagger_any  = (glob_i.stagger_interval == '0);
+  assign stagger_last = glob_i.stagger_interval - 1'b1;
+  assign ramp_last    = glob_i.ramp_interval - 1'b1;
+
+  // Grant one wake per domain per stagger interval, round robin
+  time_t [ND-1:0] stagger_q;
+  time_t [ND-1:0] stagger_d;
+  pos_t  [ND-1:0] last_q;
+  pos_t  [ND-1:0] last_d;
+
+  for (genvar d = 0; d < ND; d++) begin : g_wake
+    dom_cores_t request;
+    dom_cores_t pick;
+    pos_t       pick_pos;
+    logic       open;
+
+    assign request = wake_req[d*CPD+:CPD];
+    assign open    = stagger_any || (stagger_q[d] >= stagger_last);
+
+    // Take the first request after the last grant
+    always_comb begin
+      pos_sum_t pos;
+      logic     found;
+      pick     = '0;
+      pick_pos = last_q[d];
+      found    = 1'b0;
+      for (int unsigned k = 1; k <= CPD; k++) begin
+        pos = pos_sum_t'(last_q[d]) + pos_sum_t'(k);
+        if (pos > pos_sum_t'(LastPos)) begin
+          pos = pos - pos_sum_t'(CPD);
+        end
+        if (open && !found && request[pos_t'(pos)]) begin
+          found             = 1'b1;
+          pick[pos_t'(pos)] = 1'b1;
+          pick_pos          = pos_t'(pos);
         end
       end
-      if (found) begin
-        stagger_d[d] = '0;
-      end else if (stagger_q[d] != '1) begin
-        stagger_d[d] = stagger_q[d] + 1'b1;
-      end
     end
+
+    assign grant[d*CPD+:CPD] = pick;
+    assign last_d[d] = pick_pos;
+
+    // Restart the stagger count on a grant
+    assign stagger_d[d] = (pick != '0) ? '0 :
+        (stagger_q[d] != TimeMax) ? stagger_q[d] + 1'b1 : stagger_q[d];
   end
 
   // Ramp each core toward its slow target
-  disp_t     [NC-1:0] ramp_q;
-  disp_t     [NC-1:0] ramp_d;
-  interval_t [NC-1:0] step_q;
-  interval_t [NC-1:0] step_d;
-  disp_t     [NC-1:0] dispatch_d;
-  disp_t     [NC-1:0] dispatch_q;
+  disp_t [NC-1:0] ramp_q;
+  disp_t [NC-1:0] ramp_d;
+  time_t [NC-1:0] step_q;
+  time_t [NC-1:0] step_d;
+  disp_t [NC-1:0] dispatch_d;
+  disp_t [NC-1:0] dispatch_q;
 
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
@@ -111,7 +130,7 @@ module kpc_ramp_lim
         ramp_d[c] = ramp_q[c];
       end else if (glob_i.ramp_interval == '0) begin
         ramp_d[c] = target[c];
-      end else if ({1'b0, step_q[c]} + 1'b1 >= {1'b0, glob_i.ramp_interval}) begin
+      end else if (step_q[c] >= ramp_last) begin
         ramp_d[c] = ramp_q[c] + 1'b1;
       end else begin
         step_d[c] = step_q[c] + 1'b1;
