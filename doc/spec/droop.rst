@@ -272,10 +272,11 @@ with ``throttle_level`` and ``wake_level`` from the global registers.
 ``idle_i`` is the idle flag of ``kpc_pwr_est``, which compares a core's
 activity with the threshold scaled by the lowest dispatch limit of its window
 (see Power estimation, Idle). A core held at ``wake_level`` that still issues
-work therefore leaves idle at its next estimate. A
-``guard_cap_i`` of 0 is treated as 1, because the budget guard may slow a
-core but must never stop it. ``throttle_level``, ``wake_level`` and
-``droop_disp`` are used as written, 0 included.
+work therefore leaves idle at its next estimate. A ``guard_cap_i`` of 0 is
+treated as 1, because the budget guard may slow a core but must never stop
+it. ``throttle_level`` and ``droop_disp`` are used as written, 0 included.
+The configuration unit refuses a ``wake_level`` of 0, because an idle core
+held at 0 would see a limit of 0 in its next window and leave idle at once.
 
 Wake stagger
 ~~~~~~~~~~~~

@@ -184,8 +184,9 @@ idle after any record, whatever limits it ran under.
 
 A limit of 0 anywhere in the window makes Lw = 0, and the core is not idle
 whatever its activity, because such a window carries no information about
-demand. The core is released and its next window decides again. An idle_thr
-of 0 turns idle detection off.
+demand. The core is released and its next window decides again. For the same
+reason a wake level of 0 is refused by the configuration unit. An idle_thr of
+0 turns idle detection off.
 
 ============================================ ========= ==================== ========
 Case (idle_thr = 512, 0.5 W)                 dyn       Lw                   idle
