@@ -17,6 +17,7 @@ module kpc_pwr_est
     input  temp_t       [Cfg.NumSensors-1:0]                    temp_i,
     input  logic        [  Cfg.NumCores-1:0]                    evt_valid_i,
     input  delta_t      [  Cfg.NumCores-1:0][Cfg.NumEvents-1:0] evt_delta_i,
+    input  disp_t       [  Cfg.NumCores-1:0]                    dispatch_i,
     // Per-estimate record
     output est_rec_t                                            est_o,
     output pwr_core_t   [  Cfg.NumCores-1:0]                    core_est_o,
@@ -37,22 +38,24 @@ module kpc_pwr_est
   localparam int NC = Cfg.NumCores;
   localparam int NE = Cfg.NumEvents;
   localparam int unsigned CoreW = (NC > 1) ? $clog2(NC) : 1;
-  localparam int unsigned NumMacs = 4;
-  localparam int unsigned MacEvents = NumEventsFixed / NumMacs;
-  localparam int unsigned MacSelW = $clog2(MacEvents);
-  localparam int unsigned SlotCycles = MacEvents;
+  localparam int unsigned SlotCycles = EstLaneEvents;
   localparam int unsigned GapW = $clog2(SlotCycles);
-  localparam int unsigned LaneW = DeltaW + WeightW + MacSelW;
-  localparam int unsigned PairW = LaneW + 1;
+  localparam int unsigned PairW = EstLaneSumW + 1;
   localparam int unsigned DynSumW = PairW + 1;
   localparam int unsigned Beats = 10;
 
   typedef logic [CoreW-1:0] core_t;
-  typedef logic [LaneW-1:0] lane_sum_t;
+  typedef logic [GapW-1:0] gap_t;
+  typedef logic [Beats-1:0] beats_t;
   typedef logic [PairW-1:0] pair_sum_t;
   typedef logic [DynSumW-1:0] dyn_sum_t;
+  typedef logic [PwrCoreW:0] total_sum_t;
 
   localparam core_t LastCore = core_t'(NC - 1);
+
+  function automatic disp_t disp_min(disp_t a, disp_t b);
+    return (a < b) ? a : b;
+  endfunction
 
   // Beats of an estimate, beat n is cycle n+1 after its grant
   localparam int BeatSelFirst = 0;
@@ -63,54 +66,62 @@ module kpc_pwr_est
   localparam int BeatPublish = 9;
 
   // Event capture
-  delta_t    [            NC-1:0][NE-1:0] capture_q;
-  logic      [            NC-1:0]         pending_q;
-  logic      [            NC-1:0]         overrun_q;
+  delta_t        [            NC-1:0][NE-1:0] capture_q;
+  logic          [            NC-1:0]         pending_q;
+  logic          [            NC-1:0]         overrun_q;
+  disp_t         [            NC-1:0]         lim_run_q;
+  disp_t         [            NC-1:0]         lim_cap_q;
 
   // Round-robin scheduler
-  core_t                                  last_q;
-  logic      [          GapW-1:0]         gap_q;
-  logic      [            NC-1:0]         above_last;
-  logic      [            NC-1:0]         pending_above;
-  logic      [            NC-1:0]         candidates;
-  logic      [            NC-1:0]         pick_oh;
-  core_t                                  pick;
-  logic                                   grant;
-  vcode_t    [            NC-1:0]         core_vcode;
-  delta_t    [NumEventsFixed-1:0]         grant_deltas;
-  vcode_t                                 grant_vcode;
-  temp_t                                  grant_temp;
+  core_t                                      last_q;
+  gap_t                                       gap_q;
+  logic          [            NC-1:0]         above_last;
+  logic          [            NC-1:0]         pending_above;
+  logic          [            NC-1:0]         candidates;
+  logic          [            NC-1:0]         pick_oh;
+  core_t                                      pick;
+  logic                                       grant;
+  vcode_t        [            NC-1:0]         core_vcode;
+  delta_t        [NumEventsFixed-1:0]         grant_deltas;
+  vcode_t                                     grant_vcode;
+  temp_t                                      grant_temp;
+  disp_t                                      grant_lim;
 
   // Granted core
-  delta_t    [NumEventsFixed-1:0]         work_q;
-  vcode_t                                 vcode_q;
-  temp_t                                  temp_q;
-  core_t                                  core_q;
-  core_t                                  core_mid_q;
-  core_t                                  core_out_q;
-  logic      [         Beats-1:0]         beat_q;
+  delta_t        [NumEventsFixed-1:0]         work_q;
+  vcode_t                                     vcode_q;
+  temp_t                                      temp_q;
+  disp_t                                      lim_q;
+  core_t                                      core_q;
+  core_t                                      core_mid_q;
+  disp_t                                      lim_mid_q;
+  core_t                                      core_out_q;
+  disp_t                                      lim_out_q;
+  beats_t                                     beat_q;
 
   // Multiply-accumulate lanes
-  weight_t   [NumEventsFixed-1:0]         weights;
-  logic                                   mac_valid;
-  logic      [       MacSelW-1:0]         mac_event;
-  lane_sum_t [       NumMacs-1:0]         lane_sum;
-  pair_sum_t                              pair_lo_q;
-  pair_sum_t                              pair_hi_q;
-  dyn_sum_t                               dyn_sum_q;
-  dyn_sum_t                               dyn_shifted;
-  pwr_core_t                              dyn_q;
-  pwr_core_t                              leak;
-  logic      [        PwrCoreW:0]         total_sum;
-  pwr_core_t                              total;
+  weight_t       [NumEventsFixed-1:0]         weights;
+  logic                                       mac_valid;
+  est_lane_sel_t                              mac_event;
+  est_lane_sum_t [      EstLanes-1:0]         lane_sum;
+  pair_sum_t                                  pair_lo_q;
+  pair_sum_t                                  pair_hi_q;
+  dyn_sum_t                                   dyn_sum_q;
+  dyn_sum_t                                   dyn_shifted;
+  pwr_core_t                                  dyn_q;
+  pwr_core_t                                  leak;
+  total_sum_t                                 total_sum;
+  pwr_core_t                                  total;
+  idle_ref_t                                  idle_ref_q;
+  idle_ref_t                                  dyn_scaled;
 
   // Published estimates
-  est_rec_t                               est_q;
-  pwr_core_t [            NC-1:0]         core_est_q;
-  pwr_core_t [            NC-1:0]         dyn_last_q;
-  logic      [            NC-1:0]         idle_q;
+  est_rec_t                                   est_q;
+  pwr_core_t     [            NC-1:0]         core_est_q;
+  pwr_core_t     [            NC-1:0]         core_leak_q;
+  logic          [            NC-1:0]         idle_q;
 
-  logic                                   unused_tick;
+  logic                                       unused_tick;
 
   assign unused_tick = tick_i.bucket;
 
@@ -131,6 +142,23 @@ module kpc_pwr_est
       for (int c = 0; c < NC; c++) begin
         pending_q[c] <= evt_valid_i[c] || (pending_q[c] && !(grant && pick_oh[c]));
         overrun_q[c] <= evt_valid_i[c] && pending_q[c] && !(grant && pick_oh[c]);
+      end
+    end
+  end
+
+  // Track the lowest dispatch limit since each core's last strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lim_run_q <= '{default: DispFull};
+      lim_cap_q <= '{default: DispFull};
+    end else begin
+      for (int c = 0; c < NC; c++) begin
+        if (evt_valid_i[c]) begin
+          lim_cap_q[c] <= disp_min(lim_run_q[c], dispatch_i[c]);
+          lim_run_q[c] <= dispatch_i[c];
+        end else begin
+          lim_run_q[c] <= disp_min(lim_run_q[c], dispatch_i[c]);
+        end
       end
     end
   end
@@ -160,7 +188,7 @@ module kpc_pwr_est
       gap_q  <= '0;
     end else if (grant) begin
       last_q <= pick;
-      gap_q  <= GapW'(SlotCycles - 1);
+      gap_q  <= gap_t'(SlotCycles - 1);
     end else if (gap_q != '0) begin
       gap_q <= gap_q - 1'b1;
     end
@@ -176,11 +204,13 @@ module kpc_pwr_est
     grant_deltas = '0;
     grant_vcode  = '0;
     grant_temp   = '0;
+    grant_lim    = '0;
     for (int c = 0; c < NC; c++) begin
       if (pick_oh[c]) begin
         grant_deltas[NE-1:0] |= capture_q[c];
         grant_vcode |= core_vcode[c];
         grant_temp |= temp_i[c];
+        grant_lim |= lim_cap_q[c];
       end
     end
   end
@@ -190,6 +220,7 @@ module kpc_pwr_est
       work_q  <= grant_deltas;
       vcode_q <= grant_vcode;
       temp_q  <= grant_temp;
+      lim_q   <= grant_lim;
       core_q  <= pick;
     end
   end
@@ -206,9 +237,11 @@ module kpc_pwr_est
   always_ff @(posedge clk_i) begin
     if (beat_q[BeatSelLast]) begin
       core_mid_q <= core_q;
+      lim_mid_q  <= lim_q;
     end
     if (beat_q[BeatSum]) begin
       core_out_q <= core_mid_q;
+      lim_out_q  <= lim_mid_q;
     end
   end
 
@@ -224,21 +257,19 @@ module kpc_pwr_est
     mac_event = '0;
     for (int b = BeatSelFirst; b <= BeatSelLast; b++) begin
       if (beat_q[b]) begin
-        mac_event |= MacSelW'(unsigned'(b - BeatSelFirst));
+        mac_event |= est_lane_sel_t'(unsigned'(b - BeatSelFirst));
       end
     end
   end
 
-  for (genvar m = 0; m < NumMacs; m++) begin : g_mac
-    kpc_pwr_est_mac #(
-        .Events(MacEvents)
-    ) u_mac (
+  for (genvar m = 0; m < EstLanes; m++) begin : g_mac
+    kpc_pwr_est_mac u_mac (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (mac_valid),
         .event_i (mac_event),
-        .delta_i (work_q[m*MacEvents+:MacEvents]),
-        .weight_i(weights[m*MacEvents+:MacEvents]),
+        .delta_i (work_q[m*EstLaneEvents+:EstLaneEvents]),
+        .weight_i(weights[m*EstLaneEvents+:EstLaneEvents]),
         .sum_o   (lane_sum[m])
     );
   end
@@ -273,39 +304,35 @@ module kpc_pwr_est
     end
   end
 
+  // Scale the idle threshold by the window's lowest limit
+  always_ff @(posedge clk_i) begin
+    if (beat_q[BeatShift]) begin
+      idle_ref_q <= IdleRefW'(glob_i.idle_thr) * IdleRefW'(lim_out_q);
+    end
+  end
+
+  assign dyn_scaled = IdleRefW'(dyn_q) * IdleRefW'(DispFull);
+
   // Add leakage and saturate
-  assign total_sum = {1'b0, dyn_q} + {1'b0, leak};
-  assign total     = total_sum[PwrCoreW] ? '1 : total_sum[PwrCoreW-1:0];
+  assign total_sum  = {1'b0, dyn_q} + {1'b0, leak};
+  assign total      = total_sum[PwrCoreW] ? '1 : total_sum[PwrCoreW-1:0];
 
   // Publish the estimate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      est_q      <= '0;
-      core_est_q <= '0;
-      dyn_last_q <= '0;
+      est_q       <= '0;
+      core_est_q  <= '0;
+      core_leak_q <= '0;
+      idle_q      <= '0;
     end else begin
       est_q.valid <= beat_q[BeatPublish];
       if (beat_q[BeatPublish]) begin
-        est_q.core             <= core_idx_t'(core_out_q);
-        est_q.dyn              <= dyn_q;
-        est_q.total            <= total;
-        core_est_q[core_out_q] <= total;
-        dyn_last_q[core_out_q] <= dyn_q;
-      end
-    end
-  end
-
-  // Compare the latest dynamic estimate with the idle threshold
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_q <= '0;
-    end else begin
-      for (int c = 0; c < NC; c++) begin
-        if (beat_q[BeatPublish] && core_out_q == core_t'(c)) begin
-          idle_q[c] <= dyn_q < glob_i.idle_thr;
-        end else begin
-          idle_q[c] <= dyn_last_q[c] < glob_i.idle_thr;
-        end
+        est_q.core              <= core_idx_t'(core_out_q);
+        est_q.dyn               <= dyn_q;
+        est_q.total             <= total;
+        core_est_q[core_out_q]  <= total;
+        core_leak_q[core_out_q] <= total - dyn_q;
+        idle_q[core_out_q]      <= dyn_scaled < idle_ref_q;
       end
     end
   end
@@ -329,15 +356,12 @@ module kpc_pwr_est
       .part_avg_o    (part_avg_o)
   );
 
-  assign est_o      = est_q;
-  assign core_est_o = core_est_q;
+  assign est_o       = est_q;
+  assign core_est_o  = core_est_q;
 
-  // Latest leakage of each core, its total less its dynamic part
-  for (genvar c = 0; c < NC; c++) begin : g_core_leak
-    assign core_leak_o[c] = core_est_q[c] - dyn_last_q[c];
-  end
-  assign idle_o     = idle_q;
-  assign overrun_o  = overrun_q;
+  assign core_leak_o = core_leak_q;
+  assign idle_o      = idle_q;
+  assign overrun_o   = overrun_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -379,6 +403,9 @@ module kpc_pwr_est
   ));
   a_est_core :
   assert property (@(posedge clk_i) disable iff (!rst_ni) est_q.valid |-> int'(est_q.core) < NC);
+  a_idle_zero_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_q[BeatPublish] && (lim_out_q == '0) |-> !(dyn_scaled < idle_ref_q));
   a_overrun_was_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |overrun_q |-> $past(
       |(pending_q & evt_valid_i)
