@@ -32,10 +32,10 @@ module kpc_cur_lim_rail
   localparam int unsigned NumCodes = 1 << VcodeW;
   // 25 P / (2 v) is floor(25 P * ceil(2^32 / (2 v)) / 2^32) for every 23-bit 25 P
   // and every code, so one multiply gives the exact quotient
-  localparam int unsigned RecipShift = 32;
-  localparam int unsigned CurRecipW = RecipShift;
+  localparam int unsigned CurRecipShift = 32;
+  localparam int unsigned CurRecipW = CurRecipShift;
   localparam int unsigned QuotProdW = DomSumW + CurRecipW;
-  localparam int unsigned QuotW = QuotProdW - RecipShift;
+  localparam int unsigned QuotW = QuotProdW - CurRecipShift;
 
   typedef logic [ScaledW-1:0] scaled_t;
   typedef logic [DomSumW-1:0] dom_sum_t;
@@ -49,7 +49,7 @@ module kpc_cur_lim_rail
   function automatic recip_table_t recip_table();
     recip_table_t table_value;
     longint unsigned one;
-    one = longint'(1) << (RecipShift - 1);
+    one = longint'(1) << (CurRecipShift - 1);
     table_value[0] = '0;
     for (int unsigned code = 1; code < NumCodes; code++) begin
       table_value[code] = cur_recip_t'((one + longint'(code) - 1) / longint'(code));
@@ -165,8 +165,8 @@ module kpc_cur_lim_rail
 
   // Divide by the code through its reciprocal, then saturate
   assign quot_prod = quot_prod_t'(s2_p25_q) * quot_prod_t'(s2_recip_q);
-  assign quot = quot_prod[QuotProdW-1:RecipShift];
-  assign unused_quot_frac = ^quot_prod[RecipShift-1:0];
+  assign quot = quot_prod[QuotProdW-1:CurRecipShift];
+  assign unused_quot_frac = ^quot_prod[CurRecipShift-1:0];
   assign dom_cur = (quot > quot_t'({CurW{1'b1}})) ? '1 : cur_t'(quot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,7 +219,7 @@ module kpc_cur_lim_rail
     else $error("kpc_cur_lim_rail: cores per domain must be a power of two");
     assert (DomSumW <= CmpW)
     else $error("kpc_cur_lim_rail: domain power wider than the compare");
-    assert (DomSumW + VcodeW + 1 <= RecipShift)
+    assert (DomSumW + VcodeW + 1 <= CurRecipShift)
     else $error("kpc_cur_lim_rail: reciprocal too short for an exact quotient");
   end
 
