@@ -14,7 +14,7 @@ PYTHON     ?= python3
 
 VERILATOR_SIM_FLAGS := -f dv/scripts/verilator_sim.f -j $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal test test-unit test-ref test-top test-models tb clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal test test-header test-unit test-ref test-top test-models tb clean
 
 all: lint test elab
 
@@ -44,8 +44,12 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	bash syn/elab.sh $(RTL_F) $(TOP) $(BUILD)/elab
 
-## test: unit testbenches, the reference model self-test, top-level tests and the model checks
-test: test-unit test-ref test-top test-models
+## test: register header, unit testbenches, the reference model self-test, top-level tests and the model checks
+test: test-header test-unit test-ref test-top test-models
+
+## test-header: gcc builds sw/kpc_regs.h and its values are checked against the register tables
+test-header:
+	$(PYTHON) dv/scripts/header_check.py $(BUILD)/header
 
 test-unit:
 	bash dv/scripts/run_unit_tests.sh $(BUILD)/unit

@@ -74,74 +74,25 @@ module kpc_cfg
   localparam int unsigned NS = Cfg.NumSensors;
   localparam int unsigned NE = Cfg.NumEvents;
   localparam int unsigned DataW = AxiDataW;
-  localparam int unsigned StrbW = AxiDataW / 8;
-  localparam int unsigned GlobWords = 35;
-  localparam int unsigned DomWords = 14;
-  localparam int unsigned PageWords = 10;
-  localparam int unsigned GlobSlots = 64;
-  localparam int unsigned BlockSlots = 16;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned GlobSlots = 2 ** MapWordW;
+  localparam int unsigned BlockSlots = 32'(MapDomStride) / MapWordBytes;
+  localparam int unsigned CoreGroups = 2 ** MapCoreGroupW;
   localparam int unsigned CntTimeoutW = 4;
 
-  localparam logic [DataW-1:0] IdValue = 32'h4B50_4301;
-  localparam logic [TimeW-1:0] MinWindow = 16'd200;
-  localparam logic [2*TimeW-1:0] MinPeriod = 32'd4000;
+  // Address bits of the instance and of the word within a block
+  localparam int unsigned DomUnitLsb = $clog2(MapDomStride);
+  localparam int unsigned CoreGroupLsb = $clog2(MapCoreStride);
+  localparam int unsigned BaselineUnitLsb = $clog2(MapBaselineStride);
+  localparam int unsigned PartUnitLsb = $clog2(MapPartStride);
+  localparam int unsigned BlockWordW = $clog2(BlockSlots);
+  localparam int unsigned CoreIndexW = $clog2(32'(MapCoreStride) / MapWordBytes);
 
-  // Global word indices
-  localparam logic [5:0] GwId = 6'd0;
-  localparam logic [5:0] GwCtrl = 6'd1;
-  localparam logic [5:0] GwMode = 6'd2;
-  localparam logic [5:0] GwStatus = 6'd3;
-  localparam logic [5:0] GwWindow = 6'd4;
-  localparam logic [5:0] GwPeriod = 6'd5;
-  localparam logic [5:0] GwBucket = 6'd6;
-  localparam logic [5:0] GwRecip = 6'd7;
-  localparam logic [5:0] GwSocketLimit = 6'd8;
-  localparam logic [5:0] GwKp = 6'd9;
-  localparam logic [5:0] GwKi = 6'd10;
-  localparam logic [5:0] GwGainShift = 6'd11;
-  localparam logic [5:0] GwRatioLimits = 6'd12;
-  localparam logic [5:0] GwGuardMargin = 6'd13;
-  localparam logic [5:0] GwVfGuard = 6'd14;
-  localparam logic [5:0] GwHsTimeout = 6'd15;
-  localparam logic [5:0] GwDroopDisp = 6'd16;
-  localparam logic [5:0] GwRampInterval = 6'd17;
-  localparam logic [5:0] GwStaggerInterval = 6'd18;
-  localparam logic [5:0] GwDispatchLevels = 6'd19;
-  localparam logic [5:0] GwIdleThr = 6'd20;
-  localparam logic [5:0] GwWeightShift = 6'd21;
-  localparam logic [5:0] GwHeadroom = 6'd22;
-  localparam logic [5:0] GwThermHyst = 6'd23;
-  localparam logic [5:0] GwSensorRange = 6'd24;
-  localparam logic [5:0] GwStuck = 6'd25;
-  localparam logic [5:0] GwPeakHyst = 6'd26;
-  localparam logic [5:0] GwSustWindow = 6'd27;
-  localparam logic [5:0] GwIrqStatus = 6'd28;
-  localparam logic [5:0] GwIrqEn = 6'd29;
-  localparam logic [5:0] GwSocketPwr = 6'd30;
-  localparam logic [5:0] GwWarn = 6'd31;
-  localparam logic [5:0] GwTrip = 6'd32;
-  localparam logic [5:0] GwFault = 6'd33;
-  localparam logic [5:0] GwOverrun = 6'd34;
+  typedef logic [NumLevels-1:0][DispW-1:0] droop_disp_t;
 
-  // Domain word indices
-  localparam logic [5:0] DwHoldTime = 6'd0;
-  localparam logic [5:0] DwPropCeil = 6'd1;
-  localparam logic [5:0] DwDroopThr = 6'd2;
-  localparam logic [5:0] DwThermRatio = 6'd3;
-  localparam logic [5:0] DwPeakLimit = 6'd4;
-  localparam logic [5:0] DwSustLimit = 6'd5;
-  localparam logic [5:0] DwCapMin = 6'd6;
-  localparam logic [5:0] DwCapMax = 6'd7;
+  localparam int unsigned BlockW = 4;
 
-  // Partition page word indices
-  localparam logic [5:0] PwDemand = 6'd0;
-  localparam logic [5:0] PwWeight = 6'd1;
-  localparam logic [5:0] PwGuarantee = 6'd2;
-  localparam logic [5:0] PwCap = 6'd3;
-  localparam logic [5:0] PwRank = 6'd4;
-  localparam logic [5:0] PwEnergyLo = 6'd8;
-
-  typedef enum logic [3:0] {
+  typedef enum logic [BlockW-1:0] {
     BlkNone,
     BlkGlob,
     BlkSensor,
@@ -159,68 +110,89 @@ module kpc_cfg
   // index the entry of a table or array, word the register of a block or page
   typedef struct packed {
     block_e     block;
-    logic [2:0] unit;
-    logic [6:0] index;
-    logic [5:0] word;
+    map_unit_t  unit;
+    map_index_t index;
+    map_word_t  word;
     logic       hit;
     logic       writable;
   } decode_t;
 
-  function automatic decode_t decode(input logic [AxiAddrW-1:2] addr);
-    decode_t dec;
+  function automatic logic in_block(input map_addr_t addr, input map_addr_t base,
+                                    input map_addr_t size);
+    return (addr & ~(size - 1'b1)) == base;
+  endfunction
+
+  // Word of a byte offset below a stride
+  function automatic map_addr_t word_of(input map_addr_t offset, input map_addr_t stride);
+    return (offset & (stride - 1'b1)) >> MapByteW;
+  endfunction
+
+  function automatic decode_t decode(input map_addr_t addr);
+    decode_t   dec;
+    map_addr_t offset;
     dec = '{block: BlkNone, default: '0};
-    if (addr[15]) begin
+    if (in_block(addr, MapPartBase, MapPartSize)) begin
+      offset       = addr - MapPartBase;
       dec.block    = BlkPage;
-      dec.unit     = addr[14:12];
-      dec.word     = {2'b00, addr[5:2]};
-      dec.hit      = (32'(addr[14:12]) < NP) && (addr[11:6] == '0) && (addr[5:2] < 4'(PageWords));
-      dec.writable = addr[5:2] <= 4'd4;
-    end else if (addr[14:8] == 7'h00) begin
+      dec.unit     = map_unit_t'(offset >> PartUnitLsb);
+      dec.word     = map_word_t'(word_of(offset, MapPartStride));
+      dec.hit      = (32'(dec.unit) < NP) && (32'(word_of(offset, MapPartStride)) < MapPageWords);
+      dec.writable = dec.word < map_word_t'(MapPageRwWords);
+    end else if (in_block(addr, MapGlobBase, MapGlobSize)) begin
+      offset = addr - MapGlobBase;
       dec.block = BlkGlob;
-      dec.word = addr[7:2];
-      dec.hit = addr[7:2] < 6'(GlobWords);
-      dec.writable = !(addr[7:2] inside {GwId, GwStatus, GwRecip}) && (addr[7:2] < GwSocketPwr);
-    end else if (addr[14:7] == 8'h02) begin
+      dec.word = map_word_t'(word_of(offset, MapGlobSize));
+      dec.hit = dec.word < map_word_t'(MapGlobWords);
+      dec.writable = !(dec.word inside {GwId, GwStatus, GwRecip}) && (dec.word < GwSocketPwr);
+    end else if (in_block(addr, MapSensorBase, MapSensorSize)) begin
+      offset       = addr - MapSensorBase;
       dec.block    = BlkSensor;
-      dec.index    = {2'b00, addr[6:2]};
-      dec.hit      = 32'(addr[6:2]) < NS;
+      dec.index    = map_index_t'(word_of(offset, MapSensorSize));
+      dec.hit      = 32'(dec.index) < NS;
       dec.writable = 1'b1;
-    end else if (addr[14:9] == 6'h01) begin
+    end else if (in_block(addr, MapDomBase, MapDomSize)) begin
+      offset       = addr - MapDomBase;
       dec.block    = BlkDom;
-      dec.unit     = addr[8:6];
-      dec.word     = {2'b00, addr[5:2]};
-      dec.hit      = (32'(addr[8:6]) < ND) && (addr[5:2] < 4'(DomWords));
-      dec.writable = addr[5:2] <= 4'd7;
-    end else if (addr[14:9] == 6'h02) begin
+      dec.unit     = map_unit_t'(offset >> DomUnitLsb);
+      dec.word     = map_word_t'(word_of(offset, MapDomStride));
+      dec.hit      = (32'(dec.unit) < ND) && (dec.word < map_word_t'(MapDomWords));
+      dec.writable = dec.word < map_word_t'(MapDomRwWords);
+    end else if (in_block(addr, MapCoreBase, MapCoreSize)) begin
+      offset       = addr - MapCoreBase;
       dec.block    = BlkCore;
-      dec.unit     = {1'b0, addr[8:7]};
-      dec.index    = {2'b00, addr[6:2]};
-      dec.hit      = 32'(addr[6:2]) < NC;
-      dec.writable = addr[8:7] == 2'd0;
-    end else if (addr[14:6] == 9'h018) begin
+      dec.unit     = map_unit_t'(offset >> CoreGroupLsb);
+      dec.index    = map_index_t'(word_of(offset, MapCoreStride));
+      dec.hit      = 32'(dec.index) < NC;
+      dec.writable = dec.unit == map_unit_t'(CgMap);
+    end else if (in_block(addr, MapWeightBase, MapWeightSize)) begin
+      offset       = addr - MapWeightBase;
       dec.block    = BlkWeight;
-      dec.index    = {3'b000, addr[5:2]};
-      dec.hit      = 32'(addr[5:2]) < NE;
+      dec.index    = map_index_t'(word_of(offset, MapWeightSize));
+      dec.hit      = 32'(dec.index) < NE;
       dec.writable = 1'b1;
-    end else if (addr[14:8] == 7'h07) begin
+    end else if (in_block(addr, MapVfBase, MapVfSize)) begin
+      offset       = addr - MapVfBase;
       dec.block    = BlkVf;
-      dec.index    = {1'b0, addr[7:2]};
+      dec.index    = map_index_t'(word_of(offset, MapVfSize));
       dec.hit      = 1'b1;
       dec.writable = 1'b1;
-    end else if (addr[14:9] == 6'h04) begin
+    end else if (in_block(addr, MapLeakBase, MapLeakSize)) begin
+      offset       = addr - MapLeakBase;
       dec.block    = BlkLeak;
-      dec.index    = addr[8:2];
+      dec.index    = map_index_t'(word_of(offset, MapLeakSize));
       dec.hit      = 1'b1;
       dec.writable = 1'b1;
-    end else if (addr[14:9] == 6'h05) begin
+    end else if (in_block(addr, MapBaselineBase, MapBaselineSize)) begin
+      offset       = addr - MapBaselineBase;
       dec.block    = BlkBase;
-      dec.unit     = addr[8:6];
-      dec.index    = {3'b000, addr[5:2]};
-      dec.hit      = 32'(addr[8:6]) < ND;
+      dec.unit     = map_unit_t'(offset >> BaselineUnitLsb);
+      dec.index    = map_index_t'(word_of(offset, MapBaselineStride));
+      dec.hit      = 32'(dec.unit) < ND;
       dec.writable = 1'b1;
-    end else if (addr[14:9] == 6'h06) begin
+    end else if (in_block(addr, MapCounterBase, MapCounterSize)) begin
+      offset       = addr - MapCounterBase;
       dec.block    = BlkCnt;
-      dec.index    = addr[8:2];
+      dec.index    = map_index_t'(word_of(offset, MapCounterSize));
       dec.hit      = 1'b1;
       dec.writable = 1'b0;
     end
@@ -228,13 +200,13 @@ module kpc_cfg
   endfunction
 
   // Firewall: a partition in use reaches its own page and the ID register
-  function automatic logic permitted(input block_e block, input logic [2:0] unit,
-                                     input logic [5:0] word, input logic [AxiUserW-1:0] user,
-                                     input logic write, input logic [3:0] parts);
+  function automatic logic permitted(input block_e block, input map_unit_t unit,
+                                     input map_word_t word, input requester_t user,
+                                     input logic write, input part_count_t parts);
     logic own_page;
     logic part_ok;
-    part_ok  = !user[3] && ({1'b0, user[2:0]} < parts) && (32'(user[2:0]) < NP);
-    own_page = (block == BlkPage) && (unit == user[2:0]);
+    part_ok  = (32'(user) < 32'(parts)) && (32'(user) < NP);
+    own_page = (block == BlkPage) && (32'(unit) == 32'(user));
     if (user == RequesterMgmt) begin
       return 1'b1;
     end else if (!part_ok) begin
@@ -304,19 +276,19 @@ module kpc_cfg
   endfunction
 
   // Front end
-  logic                wr_valid;
-  logic [AxiAddrW-1:0] wr_addr;
-  logic [   DataW-1:0] wr_data;
-  logic [   StrbW-1:0] wr_strb;
-  logic [AxiUserW-1:0] wr_user;
-  logic                wr_err;
-  logic                wr_exec_q;
-  logic                rd_valid;
-  logic [AxiAddrW-1:0] rd_addr;
-  logic [AxiUserW-1:0] rd_user;
-  logic                rd_done;
-  logic                rd_err;
-  logic [   DataW-1:0] rd_data;
+  logic       wr_valid;
+  map_addr_t  wr_addr;
+  map_data_t  wr_data;
+  map_strb_t  wr_strb;
+  requester_t wr_user;
+  logic       wr_err;
+  logic       wr_exec_q;
+  logic       rd_valid;
+  map_addr_t  rd_addr;
+  requester_t rd_user;
+  logic       rd_done;
+  logic       rd_err;
+  map_data_t  rd_data;
 
   kpc_cfg_axi #(
       .axi_req_t(axi_req_t),
@@ -342,31 +314,31 @@ module kpc_cfg
   );
 
   // Register storage; shadowed fields of glob_q are the pending copies
-  glob_regs_t                        glob_q;
-  policy_e                           act_policy_q;
-  action_e                           act_action_q;
-  logic       [      3:0]            act_parts_q;
-  pwr_t                              act_socket_limit_q;
-  logic       [     15:0]            act_kp_q;
-  logic       [     15:0]            act_ki_q;
-  logic       [      4:0]            act_gain_shift_q;
-  dom_regs_t  [   ND-1:0]            dom_q;
-  part_regs_t [   NP-1:0]            part_q;
-  part_regs_t [   NP-1:0]            part_act_q;
-  part_idx_t  [   NC-1:0]            core_map_q;
-  part_idx_t  [   NC-1:0]            core_map_act_q;
-  logic       [   NP-1:0][TimeW-1:0] energy_hi_q;
-  logic                              vf_ok;
-  irq_vec_t                          irq_clear_q;
+  glob_regs_t                              glob_q;
+  policy_e                                 act_policy_q;
+  action_e                                 act_action_q;
+  part_count_t                             act_parts_q;
+  pwr_t                                    act_socket_limit_q;
+  gain_t                                   act_kp_q;
+  gain_t                                   act_ki_q;
+  shift_t                                  act_gain_shift_q;
+  dom_regs_t   [ND-1:0]                    dom_q;
+  part_regs_t  [NP-1:0]                    part_q;
+  part_regs_t  [NP-1:0]                    part_act_q;
+  part_idx_t   [NC-1:0]                    core_map_q;
+  part_idx_t   [NC-1:0]                    core_map_act_q;
+  logic        [NP-1:0][EnergyW-DataW-1:0] energy_hi_q;
+  logic                                    vf_ok;
+  irq_vec_t                                irq_clear_q;
 
   // Timebase
-  logic       [TimeW-1:0]            act_window;
-  logic       [TimeW-1:0]            act_period;
-  logic       [TimeW-1:0]            act_bucket;
-  recip_t                            recip;
-  logic                              tb_pending;
-  logic                              tb_write;
-  tick_t                             tick;
+  time_t                                   act_window;
+  time_t                                   act_period;
+  time_t                                   act_bucket;
+  recip_t                                  recip;
+  logic                                    tb_pending;
+  logic                                    tb_write;
+  tick_t                                   tick;
 
   kpc_cfg_timebase #(
       .Cfg(Cfg)
@@ -390,16 +362,20 @@ module kpc_cfg
   logic [ GlobSlots-1:0][     DataW-1:0]            glob_view;
   logic [MaxDomains-1:0][BlockSlots-1:0][DataW-1:0] dom_view;
   logic [  MaxParts-1:0][BlockSlots-1:0][DataW-1:0] page_view;
-  logic [           3:0][  MaxCores-1:0][DataW-1:0] core_view;
+  logic [CoreGroups-1:0][  MaxCores-1:0][DataW-1:0] core_view;
 
   always_comb begin
     glob_view = '0;
-    glob_view[GwId] = IdValue;
-    glob_view[GwCtrl] = {28'd0, glob_q.guard_en, glob_q.dvfs_en, glob_q.cap_en, glob_q.droop_en};
-    glob_view[GwMode] = {20'd0, glob_q.parts_in_use, 2'd0, glob_q.action, 2'd0, glob_q.policy};
-    glob_view[GwStatus] = {
-      25'd0, tb_pending, vf_ok, socket_oversub_i, prochot_i, dvfs_active_i, pi_busy_i, alloc_busy_i
-    };
+    glob_view[GwId] = MapIdValue;
+    glob_view[GwCtrl] = place(32'(glob_q.droop_en), CtrlDroopEnLsb) |
+        place(32'(glob_q.cap_en), CtrlCapEnLsb) | place(32'(glob_q.dvfs_en), CtrlDvfsEnLsb) |
+        place(32'(glob_q.guard_en), CtrlGuardEnLsb);
+    glob_view[GwMode] = place(32'(glob_q.policy), ModePolicyLsb) |
+        place(32'(glob_q.action), ModeActionLsb) | place(32'(glob_q.parts_in_use), ModePartsLsb);
+    glob_view[GwStatus] = place(32'(alloc_busy_i), StatusAllocBusyLsb) |
+        place(32'(pi_busy_i), StatusPiBusyLsb) | place(32'(dvfs_active_i), StatusDvfsActiveLsb) |
+        place(32'(prochot_i), StatusProchotLsb) | place(32'(socket_oversub_i), StatusOversubLsb) |
+        place(32'(vf_ok), StatusVfOkLsb) | place(32'(tb_pending), StatusTbPendingLsb);
     glob_view[GwWindow] = 32'(glob_q.window_cycles);
     glob_view[GwPeriod] = 32'(glob_q.period_windows);
     glob_view[GwBucket] = 32'(glob_q.bucket_windows);
@@ -408,20 +384,24 @@ module kpc_cfg
     glob_view[GwKp] = 32'(glob_q.kp);
     glob_view[GwKi] = 32'(glob_q.ki);
     glob_view[GwGainShift] = 32'(glob_q.gain_shift);
-    glob_view[GwRatioLimits] = {18'd0, glob_q.ceil_ratio, 2'd0, glob_q.floor_ratio};
+    glob_view[GwRatioLimits] = place(32'(glob_q.floor_ratio), RatioFloorLsb) |
+        place(32'(glob_q.ceil_ratio), RatioCeilLsb);
     glob_view[GwGuardMargin] = 32'(glob_q.guard_margin);
     glob_view[GwVfGuard] = 32'(glob_q.vf_guard);
     glob_view[GwHsTimeout] = 32'(glob_q.hs_timeout);
     glob_view[GwDroopDisp] = 32'(glob_q.droop_disp);
     glob_view[GwRampInterval] = 32'(glob_q.ramp_interval);
     glob_view[GwStaggerInterval] = 32'(glob_q.stagger_interval);
-    glob_view[GwDispatchLevels] = {20'd0, glob_q.throttle_level, 4'd0, glob_q.wake_level};
+    glob_view[GwDispatchLevels] = place(32'(glob_q.wake_level), DispatchWakeLsb) |
+        place(32'(glob_q.throttle_level), DispatchThrottleLsb);
     glob_view[GwIdleThr] = 32'(glob_q.idle_thr);
     glob_view[GwWeightShift] = 32'(glob_q.weight_shift);
     glob_view[GwHeadroom] = 32'(glob_q.headroom);
     glob_view[GwThermHyst] = 32'(glob_q.therm_hyst);
-    glob_view[GwSensorRange] = {4'd0, glob_q.sensor_max, 4'd0, glob_q.sensor_min};
-    glob_view[GwStuck] = {glob_q.stuck_delta, 8'd0, glob_q.stuck_buckets};
+    glob_view[GwSensorRange] = place(32'(glob_q.sensor_min), SensorRangeMinLsb) |
+        place(32'(glob_q.sensor_max), SensorRangeMaxLsb);
+    glob_view[GwStuck] = place(32'(glob_q.stuck_buckets), StuckBucketsLsb) |
+        place(32'(glob_q.stuck_delta), StuckDeltaLsb);
     glob_view[GwPeakHyst] = 32'(glob_q.peak_hyst);
     glob_view[GwSustWindow] = 32'(glob_q.sust_window);
     glob_view[GwIrqStatus] = 32'(irq_status_i);
@@ -436,106 +416,107 @@ module kpc_cfg
   always_comb begin
     dom_view = '0;
     for (int d = 0; d < ND; d++) begin
-      dom_view[d][0] = 32'(dom_q[d].hold_time);
-      dom_view[d][1] = 32'(dom_q[d].prop_ceil);
-      dom_view[d][2] = {
-        2'd0,
-        dom_q[d].droop_hyst,
-        2'd0,
-        dom_q[d].droop_thr[2],
-        2'd0,
-        dom_q[d].droop_thr[1],
-        2'd0,
-        dom_q[d].droop_thr[0]
-      };
-      dom_view[d][3] = {18'd0, dom_q[d].therm_floor, 2'd0, dom_q[d].therm_ceil};
-      dom_view[d][4] = 32'(dom_q[d].peak_limit);
-      dom_view[d][5] = 32'(dom_q[d].sust_limit);
-      dom_view[d][6] = 32'(dom_q[d].cap_min);
-      dom_view[d][7] = 32'(dom_q[d].cap_max);
-      dom_view[d][8] = {
-        dom_state_i[d].vcode,
-        7'd0,
-        dom_state_i[d].f_busy,
-        2'd0,
-        dom_state_i[d].ratio_next,
-        2'd0,
-        dom_state_i[d].ratio
-      };
-      dom_view[d][9] = 32'(dom_ratio_i[d]);
-      dom_view[d][10] = {
-        27'd0, dom_stretch_i[d], dom_oversub_i[d], timeout_i[d], sust_active_i[d], peak_thr_i[d]
-      };
-      dom_view[d][11] = 32'(dom_cap_i[d]);
-      dom_view[d][12] = 32'(dom_cur_i[d]);
-      dom_view[d][13] = 32'(dom_pwr_i[d]);
+      dom_view[d][DwHoldTime] = 32'(dom_q[d].hold_time);
+      dom_view[d][DwPropCeil] = 32'(dom_q[d].prop_ceil);
+      dom_view[d][DwDroopThr] = place(32'(dom_q[d].droop_hyst), DroopHystLsb);
+      for (int l = 0; l < NumLevels - 1; l++) begin
+        dom_view[d][DwDroopThr] |= place(32'(dom_q[d].droop_thr[l]), l * DroopThrStride);
+      end
+      dom_view[d][DwThermRatio] = place(32'(dom_q[d].therm_ceil), ThermCeilLsb) |
+          place(32'(dom_q[d].therm_floor), ThermFloorLsb);
+      dom_view[d][DwPeakLimit] = 32'(dom_q[d].peak_limit);
+      dom_view[d][DwSustLimit] = 32'(dom_q[d].sust_limit);
+      dom_view[d][DwCapMin] = 32'(dom_q[d].cap_min);
+      dom_view[d][DwCapMax] = 32'(dom_q[d].cap_max);
+      dom_view[d][DwState] = place(32'(dom_state_i[d].ratio), StateRatioLsb) |
+          place(32'(dom_state_i[d].ratio_next), StateRatioNextLsb) |
+          place(32'(dom_state_i[d].f_busy), StateFBusyLsb) |
+          place(32'(dom_state_i[d].vcode), StateVcodeLsb);
+      dom_view[d][DwReqRatio] = 32'(dom_ratio_i[d]);
+      dom_view[d][DwFlags] = place(32'(peak_thr_i[d]), FlagsPeakThrLsb) | place(
+          32'(sust_active_i[d]), FlagsSustActiveLsb) | place(32'(timeout_i[d]), FlagsTimeoutLsb) |
+          place(32'(dom_oversub_i[d]), FlagsOversubLsb) |
+          place(32'(dom_stretch_i[d]), FlagsStretchLsb);
+      dom_view[d][DwCap] = 32'(dom_cap_i[d]);
+      dom_view[d][DwCurrent] = 32'(dom_cur_i[d]);
+      dom_view[d][DwPower] = 32'(dom_pwr_i[d]);
     end
   end
 
   always_comb begin
     core_view = '0;
     for (int c = 0; c < NC; c++) begin
-      core_view[0][c] = 32'(core_map_q[c]);
-      core_view[1][c] = 32'(core_est_i[c]);
-      core_view[2][c] = 32'(core_budget_i[c]);
-      core_view[3][c] = 32'(guard_cap_i[c]);
+      core_view[CgMap][c] = 32'(core_map_q[c]);
+      core_view[CgEst][c] = 32'(core_est_i[c]);
+      core_view[CgBudget][c] = 32'(core_budget_i[c]);
+      core_view[CgGuard][c] = 32'(guard_cap_i[c]);
     end
   end
 
   always_comb begin
     page_view = '0;
     for (int p = 0; p < NP; p++) begin
-      page_view[p][0] = 32'(part_q[p].demand);
-      page_view[p][1] = 32'(part_q[p].weight);
-      page_view[p][2] = 32'(part_q[p].guarantee);
-      page_view[p][3] = 32'(part_q[p].cap);
-      page_view[p][4] = 32'(part_q[p].rank);
-      page_view[p][5] = 32'(part_budget_i[p]);
-      page_view[p][6] = 32'(part_avg_i[p]);
-      page_view[p][7] = 32'(part_ratio_i[p]);
-      page_view[p][8] = energy_i[p][DataW-1:0];
-      page_view[p][9] = 32'(energy_hi_q[p]);
+      page_view[p][PwDemand] = 32'(part_q[p].demand);
+      page_view[p][PwWeight] = 32'(part_q[p].weight);
+      page_view[p][PwGuarantee] = 32'(part_q[p].guarantee);
+      page_view[p][PwCap] = 32'(part_q[p].cap);
+      page_view[p][PwRank] = 32'(part_q[p].rank);
+      page_view[p][PwBudget] = 32'(part_budget_i[p]);
+      page_view[p][PwAvgPwr] = 32'(part_avg_i[p]);
+      page_view[p][PwRatio] = 32'(part_ratio_i[p]);
+      page_view[p][PwEnergyLo] = energy_i[p][DataW-1:0];
+      page_view[p][PwEnergyHi] = 32'(energy_hi_q[p]);
     end
   end
 
   // Decode both requests
-  decode_t               wr_dec;
-  decode_t               rd_dec;
-  logic    [  DataW-1:0] wr_mask;
-  logic    [  TimeW-1:0] window_new;
-  logic    [  TimeW-1:0] period_new;
-  logic    [2*TimeW-1:0] period_cycles_q;
-  logic                  wr_commit;
+  decode_t                 wr_dec;
+  decode_t                 rd_dec;
+  map_data_t               wr_mask;
+  time_t                   window_new;
+  time_t                   period_new;
+  logic      [2*TimeW-1:0] period_cycles_q;
+  logic                    wr_commit;
 
-  assign wr_dec  = decode(wr_addr[AxiAddrW-1:2]);
-  assign rd_dec  = decode(rd_addr[AxiAddrW-1:2]);
-  assign wr_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
+  assign wr_dec = decode(wr_addr);
+  assign rd_dec = decode(rd_addr);
+
+  always_comb begin
+    for (int b = 0; b < MapWordBytes; b++) begin
+      wr_mask[b*ByteW+:ByteW] = {ByteW{wr_strb[b]}};
+    end
+  end
+
+  // Place a field at bit lsb of a register word
+  function automatic map_data_t place(input map_data_t value, input int unsigned lsb);
+    return value << lsb;
+  endfunction
 
   // Merge the strobed bytes of the write into a field placed at bit lsb
-  function automatic logic [DataW-1:0] field(input logic [DataW-1:0] old, input int unsigned lsb);
+  function automatic map_data_t field(input map_data_t old, input int unsigned lsb);
     return (old & ~(wr_mask >> lsb)) | ((wr_data >> lsb) & (wr_mask >> lsb));
   endfunction
 
   // Merge the strobed bytes into the fields that the value checks look at
-  logic             dvfs_en_new;
-  logic [      1:0] policy_new;
-  logic [      1:0] action_new;
-  logic [      3:0] parts_new;
-  logic [TimeW-1:0] bucket_new;
-  logic [      6:0] sust_new;
+  logic         dvfs_en_new;
+  policy_e      policy_new;
+  action_e      action_new;
+  part_count_t  parts_new;
+  time_t        bucket_new;
+  sust_window_t sust_new;
 
-  assign dvfs_en_new = 1'(field(32'(glob_q.dvfs_en), 2));
-  assign policy_new = 2'(field(32'(glob_q.policy), 0));
-  assign action_new = 2'(field(32'(glob_q.action), 4));
-  assign parts_new = 4'(field(32'(glob_q.parts_in_use), 8));
-  assign bucket_new = 16'(field(32'(glob_q.bucket_windows), 0));
-  assign sust_new = 7'(field(32'(glob_q.sust_window), 0));
+  assign dvfs_en_new = 1'(field(32'(glob_q.dvfs_en), CtrlDvfsEnLsb));
+  assign policy_new = policy_e'(field(32'(glob_q.policy), ModePolicyLsb));
+  assign action_new = action_e'(field(32'(glob_q.action), ModeActionLsb));
+  assign parts_new = part_count_t'(field(32'(glob_q.parts_in_use), ModePartsLsb));
+  assign bucket_new = time_t'(field(32'(glob_q.bucket_windows), 0));
+  assign sust_new = sust_window_t'(field(32'(glob_q.sust_window), 0));
 
   // Multiply the timebase candidate a cycle ahead of the commit
-  assign window_new = (wr_dec.block == BlkGlob && wr_dec.word == GwWindow) ? 16'(field(
+  assign window_new = (wr_dec.block == BlkGlob && wr_dec.word == GwWindow) ? time_t'(field(
       32'(glob_q.window_cycles), 0
   )) : glob_q.window_cycles;
-  assign period_new = (wr_dec.block == BlkGlob && wr_dec.word == GwPeriod) ? 16'(field(
+  assign period_new = (wr_dec.block == BlkGlob && wr_dec.word == GwPeriod) ? time_t'(field(
       32'(glob_q.period_windows), 0
   )) : glob_q.period_windows;
 
@@ -560,12 +541,14 @@ module kpc_cfg
       unique case (wr_dec.word)
         GwCtrl: value_err = dvfs_en_new && !vf_ok;
         GwMode:
-        value_err = (policy_new == 2'd3) || (action_new == 2'd3) || (parts_new == '0) ||
-            (32'(parts_new) > NP);
-        GwWindow: value_err = (window_new < MinWindow) || (period_cycles_q < MinPeriod);
-        GwPeriod: value_err = period_cycles_q < MinPeriod;
+        value_err = !(policy_new inside {PolicyFair, PolicyStrict, PolicyHardCap}) ||
+            !(action_new inside {ActionStretch, ActionThrottle, ActionBoth}) ||
+            (parts_new == '0) || (32'(parts_new) > NP);
+        GwWindow:
+        value_err = (window_new < MinWindowCycles) || (32'(period_cycles_q) < MinPeriodCycles);
+        GwPeriod: value_err = 32'(period_cycles_q) < MinPeriodCycles;
         GwBucket: value_err = bucket_new == '0;
-        GwSustWindow: value_err = (sust_new == '0) || (sust_new > 7'd64);
+        GwSustWindow: value_err = (sust_new == '0) || (32'(sust_new) > SustWindowMax);
         default: value_err = 1'b0;
       endcase
     end else if (wr_dec.block == BlkVf) begin
@@ -587,53 +570,56 @@ module kpc_cfg
     end else if (wr_commit && wr_dec.block == BlkGlob) begin
       unique case (wr_dec.word)
         GwCtrl: begin
-          glob_q.droop_en <= 1'(field(32'(glob_q.droop_en), 0));
-          glob_q.cap_en   <= 1'(field(32'(glob_q.cap_en), 1));
-          glob_q.dvfs_en  <= 1'(field(32'(glob_q.dvfs_en), 2));
-          glob_q.guard_en <= 1'(field(32'(glob_q.guard_en), 3));
+          glob_q.droop_en <= 1'(field(32'(glob_q.droop_en), CtrlDroopEnLsb));
+          glob_q.cap_en   <= 1'(field(32'(glob_q.cap_en), CtrlCapEnLsb));
+          glob_q.dvfs_en  <= 1'(field(32'(glob_q.dvfs_en), CtrlDvfsEnLsb));
+          glob_q.guard_en <= 1'(field(32'(glob_q.guard_en), CtrlGuardEnLsb));
         end
         GwMode: begin
-          glob_q.policy <= policy_e'(2'(field(32'(glob_q.policy), 0)));
-          glob_q.action <= action_e'(2'(field(32'(glob_q.action), 4)));
-          glob_q.parts_in_use <= 4'(field(32'(glob_q.parts_in_use), 8));
+          glob_q.policy       <= policy_new;
+          glob_q.action       <= action_new;
+          glob_q.parts_in_use <= parts_new;
         end
-        GwWindow:          glob_q.window_cycles <= 16'(field(32'(glob_q.window_cycles), 0));
-        GwPeriod:          glob_q.period_windows <= 16'(field(32'(glob_q.period_windows), 0));
-        GwBucket:          glob_q.bucket_windows <= 16'(field(32'(glob_q.bucket_windows), 0));
-        GwSocketLimit:     glob_q.socket_limit <= PwrW'(field(32'(glob_q.socket_limit), 0));
-        GwKp:              glob_q.kp <= 16'(field(32'(glob_q.kp), 0));
-        GwKi:              glob_q.ki <= 16'(field(32'(glob_q.ki), 0));
-        GwGainShift:       glob_q.gain_shift <= 5'(field(32'(glob_q.gain_shift), 0));
+        GwWindow: glob_q.window_cycles <= window_new;
+        GwPeriod: glob_q.period_windows <= period_new;
+        GwBucket: glob_q.bucket_windows <= bucket_new;
+        GwSocketLimit: glob_q.socket_limit <= pwr_t'(field(32'(glob_q.socket_limit), 0));
+        GwKp: glob_q.kp <= gain_t'(field(32'(glob_q.kp), 0));
+        GwKi: glob_q.ki <= gain_t'(field(32'(glob_q.ki), 0));
+        GwGainShift: glob_q.gain_shift <= shift_t'(field(32'(glob_q.gain_shift), 0));
         GwRatioLimits: begin
-          glob_q.floor_ratio <= 6'(field(32'(glob_q.floor_ratio), 0));
-          glob_q.ceil_ratio  <= 6'(field(32'(glob_q.ceil_ratio), 8));
+          glob_q.floor_ratio <= ratio_t'(field(32'(glob_q.floor_ratio), RatioFloorLsb));
+          glob_q.ceil_ratio  <= ratio_t'(field(32'(glob_q.ceil_ratio), RatioCeilLsb));
         end
-        GwGuardMargin:     glob_q.guard_margin <= 16'(field(32'(glob_q.guard_margin), 0));
-        GwVfGuard:         glob_q.vf_guard <= 8'(field(32'(glob_q.vf_guard), 0));
-        GwHsTimeout:       glob_q.hs_timeout <= 16'(field(32'(glob_q.hs_timeout), 0));
-        GwDroopDisp:       glob_q.droop_disp <= 16'(field(32'(glob_q.droop_disp), 0));
-        GwRampInterval:    glob_q.ramp_interval <= 16'(field(32'(glob_q.ramp_interval), 0));
-        GwStaggerInterval: glob_q.stagger_interval <= 16'(field(32'(glob_q.stagger_interval), 0));
+        GwGuardMargin: glob_q.guard_margin <= pwr_core_t'(field(32'(glob_q.guard_margin), 0));
+        GwVfGuard: glob_q.vf_guard <= vcode_t'(field(32'(glob_q.vf_guard), 0));
+        GwHsTimeout: glob_q.hs_timeout <= time_t'(field(32'(glob_q.hs_timeout), 0));
+        GwDroopDisp: glob_q.droop_disp <= droop_disp_t'(field(32'(glob_q.droop_disp), 0));
+        GwRampInterval: glob_q.ramp_interval <= time_t'(field(32'(glob_q.ramp_interval), 0));
+        GwStaggerInterval:
+        glob_q.stagger_interval <= time_t'(field(32'(glob_q.stagger_interval), 0));
         GwDispatchLevels: begin
-          glob_q.wake_level <= 4'(field(32'(glob_q.wake_level), 0));
-          glob_q.throttle_level <= 4'(field(32'(glob_q.throttle_level), 8));
+          glob_q.wake_level     <= disp_t'(field(32'(glob_q.wake_level), DispatchWakeLsb));
+          glob_q.throttle_level <= disp_t'(field(32'(glob_q.throttle_level), DispatchThrottleLsb));
         end
-        GwIdleThr:         glob_q.idle_thr <= 16'(field(32'(glob_q.idle_thr), 0));
-        GwWeightShift:     glob_q.weight_shift <= 5'(field(32'(glob_q.weight_shift), 0));
-        GwHeadroom:        glob_q.headroom <= 8'(field(32'(glob_q.headroom), 0));
-        GwThermHyst:       glob_q.therm_hyst <= 12'(field(32'(glob_q.therm_hyst), 0));
+        GwIdleThr: glob_q.idle_thr <= pwr_core_t'(field(32'(glob_q.idle_thr), 0));
+        GwWeightShift: glob_q.weight_shift <= shift_t'(field(32'(glob_q.weight_shift), 0));
+        GwHeadroom: glob_q.headroom <= headroom_t'(field(32'(glob_q.headroom), 0));
+        GwThermHyst: glob_q.therm_hyst <= temp_t'(field(32'(glob_q.therm_hyst), 0));
         GwSensorRange: begin
-          glob_q.sensor_min <= 12'(field(32'(glob_q.sensor_min), 0));
-          glob_q.sensor_max <= 12'(field(32'(glob_q.sensor_max), 16));
+          glob_q.sensor_min <= temp_t'(field(32'(glob_q.sensor_min), SensorRangeMinLsb));
+          glob_q.sensor_max <= temp_t'(field(32'(glob_q.sensor_max), SensorRangeMaxLsb));
         end
         GwStuck: begin
-          glob_q.stuck_buckets <= 8'(field(32'(glob_q.stuck_buckets), 0));
-          glob_q.stuck_delta   <= 16'(field(32'(glob_q.stuck_delta), 16));
+          glob_q.stuck_buckets <= bucket_count_t'(field(
+              32'(glob_q.stuck_buckets), StuckBucketsLsb
+          ));
+          glob_q.stuck_delta <= pwr_core_t'(field(32'(glob_q.stuck_delta), StuckDeltaLsb));
         end
-        GwPeakHyst:        glob_q.peak_hyst <= 16'(field(32'(glob_q.peak_hyst), 0));
-        GwSustWindow:      glob_q.sust_window <= 7'(field(32'(glob_q.sust_window), 0));
-        GwIrqEn:           glob_q.irq_en <= IrqCount'(field(32'(glob_q.irq_en), 0));
-        default:           ;
+        GwPeakHyst: glob_q.peak_hyst <= cur_t'(field(32'(glob_q.peak_hyst), 0));
+        GwSustWindow: glob_q.sust_window <= sust_new;
+        GwIrqEn: glob_q.irq_en <= irq_vec_t'(field(32'(glob_q.irq_en), 0));
+        default: ;
       endcase
     end
   end
@@ -643,7 +629,7 @@ module kpc_cfg
     if (!rst_ni) begin
       irq_clear_q <= '0;
     end else if (wr_commit && wr_dec.block == BlkGlob && wr_dec.word == GwIrqStatus) begin
-      irq_clear_q <= wr_data[IrqCount-1:0] & wr_mask[IrqCount-1:0];
+      irq_clear_q <= irq_vec_t'(wr_data & wr_mask);
     end else begin
       irq_clear_q <= '0;
     end
@@ -657,24 +643,25 @@ module kpc_cfg
       end
     end else if (wr_commit && wr_dec.block == BlkDom) begin
       for (int d = 0; d < ND; d++) begin
-        if (wr_dec.unit == 3'(d)) begin
+        if (32'(wr_dec.unit) == d) begin
           unique case (wr_dec.word)
-            DwHoldTime: dom_q[d].hold_time <= 16'(field(32'(dom_q[d].hold_time), 0));
-            DwPropCeil: dom_q[d].prop_ceil <= 2'(field(32'(dom_q[d].prop_ceil), 0));
+            DwHoldTime: dom_q[d].hold_time <= time_t'(field(32'(dom_q[d].hold_time), 0));
+            DwPropCeil: dom_q[d].prop_ceil <= level_t'(field(32'(dom_q[d].prop_ceil), 0));
             DwDroopThr: begin
-              dom_q[d].droop_thr[0] <= 6'(field(32'(dom_q[d].droop_thr[0]), 0));
-              dom_q[d].droop_thr[1] <= 6'(field(32'(dom_q[d].droop_thr[1]), 8));
-              dom_q[d].droop_thr[2] <= 6'(field(32'(dom_q[d].droop_thr[2]), 16));
-              dom_q[d].droop_hyst   <= 6'(field(32'(dom_q[d].droop_hyst), 24));
+              for (int l = 0; l < NumLevels - 1; l++) begin
+                dom_q[d].droop_thr[l] <=
+                    count_t'(field(32'(dom_q[d].droop_thr[l]), l * DroopThrStride));
+              end
+              dom_q[d].droop_hyst <= count_t'(field(32'(dom_q[d].droop_hyst), DroopHystLsb));
             end
             DwThermRatio: begin
-              dom_q[d].therm_ceil  <= 6'(field(32'(dom_q[d].therm_ceil), 0));
-              dom_q[d].therm_floor <= 6'(field(32'(dom_q[d].therm_floor), 8));
+              dom_q[d].therm_ceil  <= ratio_t'(field(32'(dom_q[d].therm_ceil), ThermCeilLsb));
+              dom_q[d].therm_floor <= ratio_t'(field(32'(dom_q[d].therm_floor), ThermFloorLsb));
             end
-            DwPeakLimit: dom_q[d].peak_limit <= 16'(field(32'(dom_q[d].peak_limit), 0));
-            DwSustLimit: dom_q[d].sust_limit <= 16'(field(32'(dom_q[d].sust_limit), 0));
-            DwCapMin: dom_q[d].cap_min <= PwrW'(field(32'(dom_q[d].cap_min), 0));
-            DwCapMax: dom_q[d].cap_max <= PwrW'(field(32'(dom_q[d].cap_max), 0));
+            DwPeakLimit: dom_q[d].peak_limit <= cur_t'(field(32'(dom_q[d].peak_limit), 0));
+            DwSustLimit: dom_q[d].sust_limit <= cur_t'(field(32'(dom_q[d].sust_limit), 0));
+            DwCapMin: dom_q[d].cap_min <= pwr_t'(field(32'(dom_q[d].cap_min), 0));
+            DwCapMax: dom_q[d].cap_max <= pwr_t'(field(32'(dom_q[d].cap_max), 0));
             default: ;
           endcase
         end
@@ -726,13 +713,13 @@ module kpc_cfg
       end
     end else if (wr_commit && wr_dec.block == BlkPage) begin
       for (int p = 0; p < NP; p++) begin
-        if (wr_dec.unit == 3'(p)) begin
+        if (32'(wr_dec.unit) == p) begin
           unique case (wr_dec.word)
-            PwDemand: part_q[p].demand <= PwrW'(field(32'(part_q[p].demand), 0));
-            PwWeight: part_q[p].weight <= 8'(field(32'(part_q[p].weight), 0));
-            PwGuarantee: part_q[p].guarantee <= PwrW'(field(32'(part_q[p].guarantee), 0));
-            PwCap: part_q[p].cap <= PwrW'(field(32'(part_q[p].cap), 0));
-            PwRank: part_q[p].rank <= PartIdxW'(field(32'(part_q[p].rank), 0));
+            PwDemand: part_q[p].demand <= pwr_t'(field(32'(part_q[p].demand), 0));
+            PwWeight: part_q[p].weight <= part_weight_t'(field(32'(part_q[p].weight), 0));
+            PwGuarantee: part_q[p].guarantee <= pwr_t'(field(32'(part_q[p].guarantee), 0));
+            PwCap: part_q[p].cap <= pwr_t'(field(32'(part_q[p].cap), 0));
+            PwRank: part_q[p].rank <= part_idx_t'(field(32'(part_q[p].rank), 0));
             default: ;
           endcase
         end
@@ -745,8 +732,8 @@ module kpc_cfg
       core_map_q <= '0;
     end else if (wr_commit && wr_dec.block == BlkCore) begin
       for (int c = 0; c < NC; c++) begin
-        if (wr_dec.index == 7'(c)) begin
-          core_map_q[c] <= PartIdxW'(field(32'(core_map_q[c]), 0));
+        if (32'(wr_dec.index) == c) begin
+          core_map_q[c] <= part_idx_t'(field(32'(core_map_q[c]), 0));
         end
       end
     end
@@ -791,20 +778,20 @@ module kpc_cfg
 
   // Keep lint quiet on address bits 1 and 0 and on the write flag of a read
   logic unused_read_bits;
-  assign unused_read_bits = ^{wr_addr[1:0], rd_addr[1:0], rd_dec.writable};
+  assign unused_read_bits = ^{wr_addr[MapByteW-1:0], rd_addr[MapByteW-1:0], rd_dec.writable};
 
   always_comb begin
     rd_word = '0;
     unique case (rd_dec.block)
       BlkGlob: rd_word = glob_view[rd_dec.word];
       BlkSensor: rd_word = rd_sensor_word;
-      BlkDom: rd_word = dom_view[rd_dec.unit][rd_dec.word[3:0]];
-      BlkCore: rd_word = core_view[rd_dec.unit[1:0]][rd_dec.index[4:0]];
+      BlkDom: rd_word = dom_view[rd_dec.unit][rd_dec.word[BlockWordW-1:0]];
+      BlkCore: rd_word = core_view[rd_dec.unit[MapCoreGroupW-1:0]][rd_dec.index[CoreIndexW-1:0]];
       BlkWeight: rd_word = rd_weight_word;
       BlkVf: rd_word = rd_vf_word;
       BlkLeak: rd_word = rd_leak_word;
       BlkBase: rd_word = rd_base_word;
-      BlkPage: rd_word = page_view[rd_dec.unit][rd_dec.word[3:0]];
+      BlkPage: rd_word = page_view[rd_dec.unit][rd_dec.word[BlockWordW-1:0]];
       default: rd_word = '0;
     endcase
   end
@@ -815,7 +802,7 @@ module kpc_cfg
       energy_hi_q <= '0;
     end else if (rd_valid && rd_ok && rd_dec.block == BlkPage && rd_dec.word == PwEnergyLo) begin
       for (int p = 0; p < NP; p++) begin
-        if (rd_dec.unit == 3'(p)) begin
+        if (32'(rd_dec.unit) == p) begin
           energy_hi_q[p] <= energy_i[p][EnergyW-1:DataW];
         end
       end
@@ -905,17 +892,18 @@ module kpc_cfg
       act_parts_q != '0 && 32'(act_parts_q) <= NP && glob_q.parts_in_use != '0);
   a_modes_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      act_policy_q != policy_e'(2'd3) && act_action_q != action_e'(2'd3));
+      act_policy_q inside {PolicyFair, PolicyStrict, PolicyHardCap} &&
+      act_action_q inside {ActionStretch, ActionThrottle, ActionBoth});
   a_period_long_enough :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      glob_q.window_cycles >= MinWindow &&
-      32'(glob_q.window_cycles) * 32'(glob_q.period_windows) >= MinPeriod);
+      glob_q.window_cycles >= MinWindowCycles &&
+      32'(glob_q.window_cycles) * 32'(glob_q.period_windows) >= MinPeriodCycles);
   a_counter_request_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_req_q.valid |=> !cnt_req_q.valid);
   a_partition_write_scope :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_commit && wr_user != RequesterMgmt |->
-      wr_dec.block == BlkPage && wr_dec.unit == wr_user[2:0] &&
+      wr_dec.block == BlkPage && 32'(wr_dec.unit) == 32'(wr_user) &&
       wr_dec.word inside {PwDemand, PwWeight});
   a_refused_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_exec_q && wr_user > RequesterMgmt |->

@@ -6,56 +6,56 @@ module kpc_cfg_axi
     parameter type axi_req_t = axi_lite_req_t,
     parameter type axi_rsp_t = axi_lite_rsp_t
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  axi_req_t                  axi_req_i,
-    output axi_rsp_t                  axi_rsp_o,
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  axi_req_t   axi_req_i,
+    output axi_rsp_t   axi_rsp_o,
     // Write request, one cycle after the later of AW and W
-    output logic                      wr_valid_o,
-    output logic     [  AxiAddrW-1:0] wr_addr_o,
-    output logic     [  AxiDataW-1:0] wr_data_o,
-    output logic     [AxiDataW/8-1:0] wr_strb_o,
-    output logic     [  AxiUserW-1:0] wr_user_o,
-    input  logic                      wr_done_i,
-    input  logic                      wr_err_i,
+    output logic       wr_valid_o,
+    output map_addr_t  wr_addr_o,
+    output map_data_t  wr_data_o,
+    output map_strb_t  wr_strb_o,
+    output requester_t wr_user_o,
+    input  logic       wr_done_i,
+    input  logic       wr_err_i,
     // Read request, one cycle after AR
-    output logic                      rd_valid_o,
-    output logic     [  AxiAddrW-1:0] rd_addr_o,
-    output logic     [  AxiUserW-1:0] rd_user_o,
-    input  logic                      rd_done_i,
-    input  logic                      rd_err_i,
-    input  logic     [  AxiDataW-1:0] rd_data_i
+    output logic       rd_valid_o,
+    output map_addr_t  rd_addr_o,
+    output requester_t rd_user_o,
+    input  logic       rd_done_i,
+    input  logic       rd_err_i,
+    input  map_data_t  rd_data_i
 );
 
   // Ready stays low in the first cycle after reset
-  logic                       live_q;
+  logic       live_q;
 
-  logic                       aw_full_q;
-  logic                       w_full_q;
-  logic                       wr_issued_q;
-  logic      [  AxiAddrW-1:0] aw_addr_q;
-  logic      [  AxiUserW-1:0] aw_user_q;
-  logic      [  AxiDataW-1:0] w_data_q;
-  logic      [AxiDataW/8-1:0] w_strb_q;
-  logic                       b_valid_q;
-  axi_resp_e                  b_resp_q;
+  logic       aw_full_q;
+  logic       w_full_q;
+  logic       wr_issued_q;
+  map_addr_t  aw_addr_q;
+  requester_t aw_user_q;
+  map_data_t  w_data_q;
+  map_strb_t  w_strb_q;
+  logic       b_valid_q;
+  axi_resp_e  b_resp_q;
 
-  logic                       ar_full_q;
-  logic                       rd_issued_q;
-  logic      [  AxiAddrW-1:0] ar_addr_q;
-  logic      [  AxiUserW-1:0] ar_user_q;
-  logic                       r_valid_q;
-  axi_resp_e                  r_resp_q;
-  logic      [  AxiDataW-1:0] r_data_q;
+  logic       ar_full_q;
+  logic       rd_issued_q;
+  map_addr_t  ar_addr_q;
+  requester_t ar_user_q;
+  logic       r_valid_q;
+  axi_resp_e  r_resp_q;
+  map_data_t  r_data_q;
 
-  logic                       aw_ready;
-  logic                       w_ready;
-  logic                       ar_ready;
-  logic                       aw_fire;
-  logic                       w_fire;
-  logic                       b_fire;
-  logic                       ar_fire;
-  logic                       r_fire;
+  logic       aw_ready;
+  logic       w_ready;
+  logic       ar_ready;
+  logic       aw_fire;
+  logic       w_fire;
+  logic       b_fire;
+  logic       ar_fire;
+  logic       r_fire;
 
   // Gate readies with the reset itself, so the port is quiet from the moment reset asserts
   assign aw_ready = rst_ni && live_q && !aw_full_q;

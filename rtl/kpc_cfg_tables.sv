@@ -13,18 +13,18 @@ module kpc_cfg_tables
     input  logic                              wr_vf_i,
     input  logic                              wr_leak_i,
     input  logic                              wr_base_i,
-    input  logic         [               2:0] wr_unit_i,
-    input  logic         [               6:0] wr_index_i,
-    input  logic         [      AxiDataW-1:0] wr_data_i,
-    input  logic         [      AxiDataW-1:0] wr_mask_i,
+    input  map_unit_t                         wr_unit_i,
+    input  map_index_t                        wr_index_i,
+    input  map_data_t                         wr_data_i,
+    input  map_data_t                         wr_mask_i,
     // Read port, one word per table
-    input  logic         [               2:0] rd_unit_i,
-    input  logic         [               6:0] rd_index_i,
-    output logic         [      AxiDataW-1:0] rd_sensor_o,
-    output logic         [      AxiDataW-1:0] rd_weight_o,
-    output logic         [      AxiDataW-1:0] rd_vf_o,
-    output logic         [      AxiDataW-1:0] rd_leak_o,
-    output logic         [      AxiDataW-1:0] rd_base_o,
+    input  map_unit_t                         rd_unit_i,
+    input  map_index_t                        rd_index_i,
+    output map_data_t                         rd_sensor_o,
+    output map_data_t                         rd_weight_o,
+    output map_data_t                         rd_vf_o,
+    output map_data_t                         rd_leak_o,
+    output map_data_t                         rd_base_o,
     // Table values
     output sensor_regs_t [Cfg.NumSensors-1:0] sensor_o,
     output weight_t      [ Cfg.NumEvents-1:0] weight_o,
@@ -38,6 +38,16 @@ module kpc_cfg_tables
   localparam int unsigned NS = Cfg.NumSensors;
   localparam int unsigned NE = Cfg.NumEvents;
   localparam int unsigned DataW = AxiDataW;
+  localparam int unsigned SensorIdxW = $clog2(MaxCores);
+  localparam int unsigned WeightIdxW = $clog2(NumEventsFixed);
+  localparam int unsigned VfIdxW = $clog2(NumRatios);
+  localparam int unsigned LeakTIdxW = $clog2(LeakTPoints);
+  localparam int unsigned LeakIdxW = $clog2(LeakVPoints * LeakTPoints);
+  localparam int unsigned BaseIdxW = $clog2(BaselineEntries);
+
+  // Reset V/F table, an increasing line through code 120 at ratio 20
+  localparam int unsigned VfResetBase = 60;
+  localparam int unsigned VfResetStep = 3;
 
   localparam sensor_regs_t SensorReset = '{warn: 12'hC00, trip: 12'hE00, mask: 1'b0};
 
@@ -48,8 +58,17 @@ module kpc_cfg_tables
   baseline_t    [ND-1:0] baseline_q;
   logic                  vf_ok_q;
 
-  function automatic logic [DataW-1:0] merge(input logic [DataW-1:0] old);
+  function automatic map_data_t merge(input map_data_t old);
     return (old & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+  endfunction
+
+  // Merge the strobed bytes of the write into a field placed at bit lsb
+  function automatic map_data_t field(input map_data_t old, input int unsigned lsb);
+    return (old & ~(wr_mask_i >> lsb)) | ((wr_data_i >> lsb) & (wr_mask_i >> lsb));
+  endfunction
+
+  function automatic map_data_t place(input map_data_t value, input int unsigned lsb);
+    return value << lsb;
   endfunction
 
   // Sensor thresholds
@@ -60,12 +79,10 @@ module kpc_cfg_tables
       end
     end else if (wr_sensor_i) begin
       for (int s = 0; s < NS; s++) begin
-        if (wr_index_i == 7'(s)) begin
-          sensor_q[s].warn <= (sensor_q[s].warn & ~wr_mask_i[11:0]) |
-              (wr_data_i[11:0] & wr_mask_i[11:0]);
-          sensor_q[s].trip <= (sensor_q[s].trip & ~wr_mask_i[27:16]) |
-              (wr_data_i[27:16] & wr_mask_i[27:16]);
-          sensor_q[s].mask <= wr_mask_i[31] ? wr_data_i[31] : sensor_q[s].mask;
+        if (32'(wr_index_i) == s) begin
+          sensor_q[s].warn <= temp_t'(field(32'(sensor_q[s].warn), SensorWarnLsb));
+          sensor_q[s].trip <= temp_t'(field(32'(sensor_q[s].trip), SensorTripLsb));
+          sensor_q[s].mask <= 1'(field(32'(sensor_q[s].mask), SensorMaskLsb));
         end
       end
     end
@@ -77,22 +94,22 @@ module kpc_cfg_tables
       weight_q <= '0;
     end else if (wr_weight_i) begin
       for (int e = 0; e < NE; e++) begin
-        if (wr_index_i == 7'(e)) begin
+        if (32'(wr_index_i) == e) begin
           weight_q[e] <= weight_t'(merge(32'(weight_q[e])));
         end
       end
     end
   end
 
-  // V/F table, reset to an increasing line through code 120 at ratio 20
+  // V/F table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < NumRatios; r++) begin
-        vf_q[r] <= vcode_t'(60 + 3 * r);
+        vf_q[r] <= vcode_t'(VfResetBase + VfResetStep * r);
       end
     end else if (wr_vf_i) begin
       for (int r = 0; r < NumRatios; r++) begin
-        if (wr_index_i == 7'(r)) begin
+        if (32'(wr_index_i) == r) begin
           vf_q[r] <= vcode_t'(merge(32'(vf_q[r])));
         end
       end
@@ -106,7 +123,7 @@ module kpc_cfg_tables
     end else if (wr_leak_i) begin
       for (int v = 0; v < LeakVPoints; v++) begin
         for (int t = 0; t < LeakTPoints; t++) begin
-          if (wr_index_i == 7'(v * LeakTPoints + t)) begin
+          if (32'(wr_index_i) == v * LeakTPoints + t) begin
             leak_q[v][t] <= pwr_core_t'(merge(32'(leak_q[v][t])));
           end
         end
@@ -121,7 +138,7 @@ module kpc_cfg_tables
     end else if (wr_base_i) begin
       for (int d = 0; d < ND; d++) begin
         for (int i = 0; i < BaselineEntries; i++) begin
-          if (wr_unit_i == 3'(d) && wr_index_i == 7'(i)) begin
+          if (32'(wr_unit_i) == d && 32'(wr_index_i) == i) begin
             baseline_q[d][i] <= count_t'(merge(32'(baseline_q[d][i])));
           end
         end
@@ -153,7 +170,8 @@ module kpc_cfg_tables
     weight_words = '0;
     base_words   = '0;
     for (int s = 0; s < NS; s++) begin
-      sensor_words[s] = {sensor_q[s].mask, 3'd0, sensor_q[s].trip, 4'd0, sensor_q[s].warn};
+      sensor_words[s] = place(32'(sensor_q[s].warn), SensorWarnLsb) |
+          place(32'(sensor_q[s].trip), SensorTripLsb) | place(32'(sensor_q[s].mask), SensorMaskLsb);
     end
     for (int e = 0; e < NE; e++) begin
       weight_words[e] = 32'(weight_q[e]);
@@ -165,11 +183,11 @@ module kpc_cfg_tables
     end
   end
 
-  assign rd_sensor_o = sensor_words[rd_index_i[4:0]];
-  assign rd_weight_o = weight_words[rd_index_i[3:0]];
-  assign rd_vf_o     = 32'(vf_q[rd_index_i[5:0]]);
-  assign rd_leak_o   = 32'(leak_q[rd_index_i[6:3]][rd_index_i[2:0]]);
-  assign rd_base_o   = base_words[rd_unit_i][rd_index_i[3:0]];
+  assign rd_sensor_o = sensor_words[rd_index_i[SensorIdxW-1:0]];
+  assign rd_weight_o = weight_words[rd_index_i[WeightIdxW-1:0]];
+  assign rd_vf_o     = 32'(vf_q[rd_index_i[VfIdxW-1:0]]);
+  assign rd_leak_o   = 32'(leak_q[rd_index_i[LeakIdxW-1:LeakTIdxW]][rd_index_i[LeakTIdxW-1:0]]);
+  assign rd_base_o   = base_words[rd_unit_i][rd_index_i[BaseIdxW-1:0]];
 
   assign sensor_o    = sensor_q;
   assign weight_o    = weight_q;

@@ -5,20 +5,20 @@ module kpc_cfg_timebase
 #(
     parameter kpc_cfg_t Cfg = KpcDefaultCfg
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic   clk_i,
+    input  logic   rst_ni,
     // Pending copies and their write strobe
-    input  logic               write_i,
-    input  logic   [TimeW-1:0] pend_window_i,
-    input  logic   [TimeW-1:0] pend_period_i,
-    input  logic   [TimeW-1:0] pend_bucket_i,
+    input  logic   write_i,
+    input  time_t  pend_window_i,
+    input  time_t  pend_period_i,
+    input  time_t  pend_bucket_i,
     // Active copies
-    output logic   [TimeW-1:0] act_window_o,
-    output logic   [TimeW-1:0] act_period_o,
-    output logic   [TimeW-1:0] act_bucket_o,
-    output recip_t             recip_o,
-    output logic               pending_o,
-    output tick_t              tick_o
+    output time_t  act_window_o,
+    output time_t  act_period_o,
+    output time_t  act_bucket_o,
+    output recip_t recip_o,
+    output logic   pending_o,
+    output tick_t  tick_o
 );
 
   localparam int unsigned DividendW = RecipW;
@@ -42,19 +42,19 @@ module kpc_cfg_timebase
 
   localparam recip_t RecipReset = recip_of(Cfg.PeriodWindows);
 
-  logic   [    TimeW-1:0] act_window_q;
-  logic   [    TimeW-1:0] act_period_q;
-  logic   [    TimeW-1:0] act_bucket_q;
+  time_t                  act_window_q;
+  time_t                  act_period_q;
+  time_t                  act_bucket_q;
   recip_t                 recip_q;
   recip_t                 recip_pend_q;
   logic                   stale_q;
   logic                   ready_q;
   logic                   pending_q;
 
-  logic   [    TimeW-1:0] window_cnt_q;
+  time_t                  window_cnt_q;
   logic                   window_end_q;
-  logic   [    TimeW-1:0] period_cnt_q;
-  logic   [    TimeW-1:0] bucket_cnt_q;
+  time_t                  period_cnt_q;
+  time_t                  bucket_cnt_q;
 
   logic                   div_start;
   logic                   div_busy;
@@ -64,9 +64,9 @@ module kpc_cfg_timebase
   logic                   period_end;
   logic                   bucket_end;
   logic                   swap;
-  logic   [    TimeW-1:0] next_window;
-  logic   [    TimeW-1:0] next_period;
-  logic   [    TimeW-1:0] next_bucket;
+  time_t                  next_window;
+  time_t                  next_period;
+  time_t                  next_bucket;
 
   // Recompute the reciprocal after every timebase write
   assign div_start = stale_q && !div_busy;
@@ -182,7 +182,7 @@ module kpc_cfg_timebase
   // Assertions
 `ifndef SYNTHESIS
   initial begin
-    assert (Cfg.WindowCycles >= 200 && Cfg.WindowCycles < 2 ** TimeW)
+    assert (Cfg.WindowCycles >= MinWindowCycles && Cfg.WindowCycles < 2 ** TimeW)
     else $error("kpc_cfg_timebase: window of %0d cycles", Cfg.WindowCycles);
     assert (Cfg.PeriodWindows >= 1 && Cfg.PeriodWindows < 2 ** TimeW)
     else $error("kpc_cfg_timebase: period of %0d windows", Cfg.PeriodWindows);
@@ -191,7 +191,7 @@ module kpc_cfg_timebase
   end
 
   a_window_active :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) act_window_q >= TimeW'(200));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) act_window_q >= MinWindowCycles);
   a_period_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) act_period_q != '0 && act_bucket_q != '0);
   a_window_length :

@@ -330,4 +330,173 @@ package kpc_pkg;
   typedef logic [NumRatios-1:0][VcodeW-1:0] vf_table_t;
   typedef logic [BaselineEntries-1:0][CountW-1:0] baseline_t;
 
+  // Register map
+  localparam int unsigned MapWordBytes = AxiDataW / 8;
+  localparam int unsigned MapByteW = 2;  // byte offset within a word
+
+  // Decoded address fields
+  localparam int unsigned MapUnitW = 3;  // domain, partition or core group
+  localparam int unsigned MapIndexW = 7;  // entry of a table or array
+  localparam int unsigned MapWordW = 6;  // register of a block or page
+  localparam int unsigned MapCoreGroupW = 2;
+
+  typedef logic [AxiAddrW-1:0] map_addr_t;
+  typedef logic [AxiDataW-1:0] map_data_t;
+  typedef logic [MapWordBytes-1:0] map_strb_t;
+  typedef logic [AxiUserW-1:0] requester_t;
+  typedef logic [MapUnitW-1:0] map_unit_t;
+  typedef logic [MapIndexW-1:0] map_index_t;
+  typedef logic [MapWordW-1:0] map_word_t;
+
+  // Block bases, sizes and strides in bytes
+  localparam map_addr_t MapGlobBase = 16'h0000;
+  localparam map_addr_t MapGlobSize = 16'h0100;
+  localparam map_addr_t MapSensorBase = 16'h0100;
+  localparam map_addr_t MapSensorSize = 16'h0080;
+  localparam map_addr_t MapDomBase = 16'h0200;
+  localparam map_addr_t MapDomSize = 16'h0200;
+  localparam map_addr_t MapDomStride = 16'h0040;
+  localparam map_addr_t MapCoreBase = 16'h0400;
+  localparam map_addr_t MapCoreSize = 16'h0200;
+  localparam map_addr_t MapCoreStride = 16'h0080;
+  localparam map_addr_t MapWeightBase = 16'h0600;
+  localparam map_addr_t MapWeightSize = 16'h0040;
+  localparam map_addr_t MapVfBase = 16'h0700;
+  localparam map_addr_t MapVfSize = 16'h0100;
+  localparam map_addr_t MapLeakBase = 16'h0800;
+  localparam map_addr_t MapLeakSize = 16'h0200;
+  localparam map_addr_t MapLeakStride = 16'h0020;
+  localparam map_addr_t MapBaselineBase = 16'h0A00;
+  localparam map_addr_t MapBaselineSize = 16'h0200;
+  localparam map_addr_t MapBaselineStride = 16'h0040;
+  localparam map_addr_t MapCounterBase = 16'h0C00;
+  localparam map_addr_t MapCounterSize = 16'h0200;
+  localparam map_addr_t MapPartBase = 16'h8000;
+  localparam map_addr_t MapPartSize = 16'h8000;
+  localparam map_addr_t MapPartStride = 16'h1000;
+
+  // Registers per block, the writable ones first
+  localparam int unsigned MapGlobWords = 35;
+  localparam int unsigned MapDomWords = 14;
+  localparam int unsigned MapDomRwWords = 8;
+  localparam int unsigned MapPageWords = 10;
+  localparam int unsigned MapPageRwWords = 5;
+
+  // Global registers
+  localparam map_word_t GwId = 6'd0;
+  localparam map_word_t GwCtrl = 6'd1;
+  localparam map_word_t GwMode = 6'd2;
+  localparam map_word_t GwStatus = 6'd3;
+  localparam map_word_t GwWindow = 6'd4;
+  localparam map_word_t GwPeriod = 6'd5;
+  localparam map_word_t GwBucket = 6'd6;
+  localparam map_word_t GwRecip = 6'd7;
+  localparam map_word_t GwSocketLimit = 6'd8;
+  localparam map_word_t GwKp = 6'd9;
+  localparam map_word_t GwKi = 6'd10;
+  localparam map_word_t GwGainShift = 6'd11;
+  localparam map_word_t GwRatioLimits = 6'd12;
+  localparam map_word_t GwGuardMargin = 6'd13;
+  localparam map_word_t GwVfGuard = 6'd14;
+  localparam map_word_t GwHsTimeout = 6'd15;
+  localparam map_word_t GwDroopDisp = 6'd16;
+  localparam map_word_t GwRampInterval = 6'd17;
+  localparam map_word_t GwStaggerInterval = 6'd18;
+  localparam map_word_t GwDispatchLevels = 6'd19;
+  localparam map_word_t GwIdleThr = 6'd20;
+  localparam map_word_t GwWeightShift = 6'd21;
+  localparam map_word_t GwHeadroom = 6'd22;
+  localparam map_word_t GwThermHyst = 6'd23;
+  localparam map_word_t GwSensorRange = 6'd24;
+  localparam map_word_t GwStuck = 6'd25;
+  localparam map_word_t GwPeakHyst = 6'd26;
+  localparam map_word_t GwSustWindow = 6'd27;
+  localparam map_word_t GwIrqStatus = 6'd28;
+  localparam map_word_t GwIrqEn = 6'd29;
+  localparam map_word_t GwSocketPwr = 6'd30;
+  localparam map_word_t GwWarn = 6'd31;
+  localparam map_word_t GwTrip = 6'd32;
+  localparam map_word_t GwFault = 6'd33;
+  localparam map_word_t GwOverrun = 6'd34;
+
+  // Domain registers
+  localparam map_word_t DwHoldTime = 6'd0;
+  localparam map_word_t DwPropCeil = 6'd1;
+  localparam map_word_t DwDroopThr = 6'd2;
+  localparam map_word_t DwThermRatio = 6'd3;
+  localparam map_word_t DwPeakLimit = 6'd4;
+  localparam map_word_t DwSustLimit = 6'd5;
+  localparam map_word_t DwCapMin = 6'd6;
+  localparam map_word_t DwCapMax = 6'd7;
+  localparam map_word_t DwState = 6'd8;
+  localparam map_word_t DwReqRatio = 6'd9;
+  localparam map_word_t DwFlags = 6'd10;
+  localparam map_word_t DwCap = 6'd11;
+  localparam map_word_t DwCurrent = 6'd12;
+  localparam map_word_t DwPower = 6'd13;
+
+  // Core register groups
+  localparam int unsigned CgMap = 0;
+  localparam int unsigned CgEst = 1;
+  localparam int unsigned CgBudget = 2;
+  localparam int unsigned CgGuard = 3;
+
+  // Partition page registers
+  localparam map_word_t PwDemand = 6'd0;
+  localparam map_word_t PwWeight = 6'd1;
+  localparam map_word_t PwGuarantee = 6'd2;
+  localparam map_word_t PwCap = 6'd3;
+  localparam map_word_t PwRank = 6'd4;
+  localparam map_word_t PwBudget = 6'd5;
+  localparam map_word_t PwAvgPwr = 6'd6;
+  localparam map_word_t PwRatio = 6'd7;
+  localparam map_word_t PwEnergyLo = 6'd8;
+  localparam map_word_t PwEnergyHi = 6'd9;
+
+  // Field positions of the registers with more than one field
+  localparam int unsigned CtrlDroopEnLsb = 0;
+  localparam int unsigned CtrlCapEnLsb = 1;
+  localparam int unsigned CtrlDvfsEnLsb = 2;
+  localparam int unsigned CtrlGuardEnLsb = 3;
+  localparam int unsigned ModePolicyLsb = 0;
+  localparam int unsigned ModeActionLsb = 4;
+  localparam int unsigned ModePartsLsb = 8;
+  localparam int unsigned StatusAllocBusyLsb = 0;
+  localparam int unsigned StatusPiBusyLsb = 1;
+  localparam int unsigned StatusDvfsActiveLsb = 2;
+  localparam int unsigned StatusProchotLsb = 3;
+  localparam int unsigned StatusOversubLsb = 4;
+  localparam int unsigned StatusVfOkLsb = 5;
+  localparam int unsigned StatusTbPendingLsb = 6;
+  localparam int unsigned RatioFloorLsb = 0;
+  localparam int unsigned RatioCeilLsb = 8;
+  localparam int unsigned DispatchWakeLsb = 0;
+  localparam int unsigned DispatchThrottleLsb = 8;
+  localparam int unsigned SensorRangeMinLsb = 0;
+  localparam int unsigned SensorRangeMaxLsb = 16;
+  localparam int unsigned StuckBucketsLsb = 0;
+  localparam int unsigned StuckDeltaLsb = 16;
+  localparam int unsigned DroopThrStride = 8;  // level 1 at bit 0
+  localparam int unsigned DroopHystLsb = 24;
+  localparam int unsigned ThermCeilLsb = 0;
+  localparam int unsigned ThermFloorLsb = 8;
+  localparam int unsigned StateRatioLsb = 0;
+  localparam int unsigned StateRatioNextLsb = 8;
+  localparam int unsigned StateFBusyLsb = 16;
+  localparam int unsigned StateVcodeLsb = 24;
+  localparam int unsigned FlagsPeakThrLsb = 0;
+  localparam int unsigned FlagsSustActiveLsb = 1;
+  localparam int unsigned FlagsTimeoutLsb = 2;
+  localparam int unsigned FlagsOversubLsb = 3;
+  localparam int unsigned FlagsStretchLsb = 4;
+  localparam int unsigned SensorWarnLsb = 0;
+  localparam int unsigned SensorTripLsb = 16;
+  localparam int unsigned SensorMaskLsb = 31;
+
+  // Fixed values
+  localparam logic [AxiDataW-1:0] MapIdValue = 32'h4B50_4301;
+  localparam time_t MinWindowCycles = 16'd200;
+  localparam int unsigned MinPeriodCycles = 4000;
+  localparam int unsigned SustWindowMax = 64;
+
 endpackage
