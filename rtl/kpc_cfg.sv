@@ -504,6 +504,7 @@ module kpc_cfg
   part_count_t  parts_new;
   time_t        bucket_new;
   sust_window_t sust_new;
+  disp_t        wake_new;
 
   assign dvfs_en_new = 1'(field(32'(glob_q.dvfs_en), CtrlDvfsEnLsb));
   assign policy_new = policy_e'(field(32'(glob_q.policy), ModePolicyLsb));
@@ -511,6 +512,7 @@ module kpc_cfg
   assign parts_new = part_count_t'(field(32'(glob_q.parts_in_use), ModePartsLsb));
   assign bucket_new = time_t'(field(32'(glob_q.bucket_windows), 0));
   assign sust_new = sust_window_t'(field(32'(glob_q.sust_window), 0));
+  assign wake_new = disp_t'(field(32'(glob_q.wake_level), DispatchWakeLsb));
 
   // Multiply the timebase candidate a cycle ahead of the commit
   assign window_new = (wr_dec.block == BlkGlob && wr_dec.word == GwWindow) ? time_t'(field(
@@ -549,6 +551,7 @@ module kpc_cfg
         GwPeriod: value_err = 32'(period_cycles_q) < MinPeriodCycles;
         GwBucket: value_err = bucket_new == '0;
         GwSustWindow: value_err = (sust_new == '0) || (32'(sust_new) > SustWindowMax);
+        GwDispatchLevels: value_err = wake_new == '0;
         default: value_err = 1'b0;
       endcase
     end else if (wr_dec.block == BlkVf) begin
@@ -599,7 +602,7 @@ module kpc_cfg
         GwStaggerInterval:
         glob_q.stagger_interval <= time_t'(field(32'(glob_q.stagger_interval), 0));
         GwDispatchLevels: begin
-          glob_q.wake_level     <= disp_t'(field(32'(glob_q.wake_level), DispatchWakeLsb));
+          glob_q.wake_level     <= wake_new;
           glob_q.throttle_level <= disp_t'(field(32'(glob_q.throttle_level), DispatchThrottleLsb));
         end
         GwIdleThr: glob_q.idle_thr <= pwr_core_t'(field(32'(glob_q.idle_thr), 0));
@@ -890,6 +893,8 @@ module kpc_cfg
   a_parts_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       act_parts_q != '0 && 32'(act_parts_q) <= NP && glob_q.parts_in_use != '0);
+  a_wake_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) glob_q.wake_level != '0);
   a_modes_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       act_policy_q inside {PolicyFair, PolicyStrict, PolicyHardCap} &&

@@ -122,6 +122,8 @@ state in each of the following cases. Every other access returns OKAY.
      - writes to MODE
    * - SUST_WINDOW of 0 or above 64
      - writes to SUST_WINDOW
+   * - DISPATCH_LEVELS.WAKE of 0
+     - writes to DISPATCH_LEVELS
    * - CTRL.DVFS_EN written as 1 while the V/F table is not non-decreasing in
        ratio (STATUS.VF_OK is 0)
      - writes to CTRL
@@ -321,7 +323,9 @@ Global block
      - [3:0] WAKE, [11:8] THROTTLE
      - RW
      - 0x0404
-     - Dispatch limit of an idle core and of a peak-throttled domain.
+     - Dispatch limit of an idle core (WAKE) and of a peak-throttled domain
+       (THROTTLE). WAKE is 1 to 15. A write that would set WAKE to 0 is
+       refused with SLVERR and changes neither field.
    * - 0x050
      - IDLE_THR
      - [15:0] IDLE_THR
@@ -822,6 +826,11 @@ Collisions
        strobe
      - The timebase group waits for the next boundary. The other shadowed
        registers load as usual.
+   * - Write to DISPATCH_LEVELS that would set WAKE to 0, alone or together
+       with THROTTLE
+     - SLVERR, and neither WAKE nor THROTTLE changes. A write whose byte
+       strobes leave out WAKE (bits 3 to 0) keeps the old WAKE and is judged
+       on THROTTLE alone.
    * - Status set and write-one-to-clear of the same bit in one cycle
      - The bit stays set.
    * - AW before W, W before AW, or both together

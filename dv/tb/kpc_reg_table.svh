@@ -60,7 +60,7 @@ class kpc_reg_table;
     add("DROOP_DISP", RegDroopDisp, AccRW, 32'h48CF, 32'hFFFF);
     add("RAMP_INTERVAL", RegRampInterval, AccRW, 100, 32'hFFFF);
     add("STAGGER_INTERVAL", RegStaggerInterval, AccRW, 100, 32'hFFFF);
-    add("DISPATCH_LEVELS", RegDispatchLevels, AccRW, 32'h0404, 32'h0F0F);
+    add("DISPATCH_LEVELS", RegDispatchLevels, AccRW, 32'h0404, 32'h0F0F, 0, -1, 0, 0, 1);
     add("IDLE_THR", RegIdleThr, AccRW, 32'h100, 32'hFFFF);
     add("WEIGHT_SHIFT", RegWeightShift, AccRW, 10, 32'h1F);
     add("HEADROOM", RegHeadroom, AccRW, 32, 32'hFF);

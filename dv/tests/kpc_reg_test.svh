@@ -47,6 +47,7 @@ class kpc_reg_test extends kpc_test_base;
     case (r.name)
       "MODE": v = {20'h0, 4'($urandom_range(1, 8)), 2'b0, 2'($urandom_range(0, 2)), 2'b0, 2'($urandom_range(0, 2))};
       "SUST_WINDOW": v = $urandom_range(1, 64);
+      "DISPATCH_LEVELS": v = {20'h0, 4'($urandom), 4'h0, 4'($urandom_range(1, 15))};
       default: if (r.name.substr(0, 5) == "VF_MIN") v = 0;
     endcase
     return v;
@@ -185,6 +186,19 @@ class kpc_reg_test extends kpc_test_base;
     rd_check(RegSustWindow, 64, "SUST_WINDOW");
     wr_l(RegSustWindow, 1);
     rd_check(RegSustWindow, 1, "SUST_WINDOW");
+
+    // Wake level 0 is refused, and a write is judged on the bytes it strobes
+    wr_l(RegDispatchLevels, 32'h0000_0A00, AxiSlverr);
+    rd_check(RegDispatchLevels, 32'h0404, "DISPATCH_LEVELS after a refused wake level of 0");
+    wr_l(RegDispatchLevels, 32'h0000_0B00, AxiSlverr, 4'b0001);
+    wr_l(RegDispatchLevels, 32'h0000_0BF0, AxiSlverr, 4'b0011);
+    rd_check(RegDispatchLevels, 32'h0404, "DISPATCH_LEVELS after refused strobed writes");
+    wr_l(RegDispatchLevels, 32'h0000_0A00, AxiOkay, 4'b0010);
+    rd_check(RegDispatchLevels, 32'h0A04, "DISPATCH_LEVELS after a THROTTLE-only write");
+    wr_l(RegDispatchLevels, 32'h0000_0001, AxiOkay, 4'b0001);
+    rd_check(RegDispatchLevels, 32'h0A01, "DISPATCH_LEVELS with wake level 1");
+    wr_l(RegDispatchLevels, 32'h0000_0404);
+    rd_check(RegDispatchLevels, 32'h0404, "DISPATCH_LEVELS restored");
   endtask
 
   // Read the register while a write to it is in flight
