@@ -101,7 +101,8 @@ module kpc_cfg_tables
     end
   end
 
-  // V/F table
+  // V/F table, programmed copy. The sequencer keeps the active copy and takes
+  // this one into use only at a DVFS enable, so vf_min_o may differ from the table in force.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < NumRatios; r++) begin

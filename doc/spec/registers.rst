@@ -575,7 +575,8 @@ Sensor, core and table blocks
      - [7:0] VCODE
      - RW
      - 60 + 3 * r
-     - Minimum voltage code for ratio r. Writable only while DVFS is off.
+     - Minimum voltage code for ratio r, programmed copy. Writable only
+       while DVFS is off. Takes effect at the next DVFS enable.
    * - 0x0800 + 4 * (8 * v + t)
      - LEAK
      - [15:0] LEAK
@@ -596,7 +597,15 @@ Sensor, core and table blocks
      - Telemetry counter i, read through the telemetry unit.
 
 The V/F table resets to 60 + 3 * r (code 120 at ratio 20, 249 at ratio 63),
-which is increasing. The telemetry counter indices are:
+which is increasing. The VF_MIN registers hold the programmed copy of the
+table. Writes change it and reads return it, and STATUS.VF_OK checks it. The
+sequencer keeps its own active copy and takes the programmed copy into use
+only at a DVFS enable, after every domain's rail has been raised to it. The
+switching rule is given under Enable and disable in the DVFS sequencing
+chapter. A read of VF_MIN therefore shows the table that the next enable
+will use, not necessarily the one in use.
+
+The telemetry counter indices are:
 
 .. list-table::
    :header-rows: 1
@@ -754,7 +763,7 @@ from the cycle after the strobe. A write whose state change falls in the
 cycle of the strobe (cycle 2 of the write) updates the pending copy after the
 load, so it takes effect at the following boundary. Every register that is
 not shadowed takes effect from cycle 3 of its write, when its consumer next
-uses it.
+uses it, except VF_MIN, which takes effect at the next DVFS enable.
 
 The three timebase registers load as a group and may wait one extra period.
 A write to any of them starts the computation of the reciprocal of the pending
