@@ -6,6 +6,9 @@ rtl/kpc_div.sv
 rtl/kpc_cfg_axi.sv
 rtl/kpc_cfg_timebase.sv
 rtl/kpc_cfg_tables.sv
+rtl/kpc_cfg_decode.sv
+rtl/kpc_cfg_regs.sv
+rtl/kpc_cfg_read.sv
 rtl/kpc_cfg.sv
 rtl/kpc_droop_fe.sv
 rtl/kpc_droop_resp.sv

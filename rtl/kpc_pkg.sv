@@ -499,4 +499,31 @@ package kpc_pkg;
   localparam int unsigned MinPeriodCycles = 4000;
   localparam int unsigned SustWindowMax = 64;
 
+  // Decoded address: unit is the domain, partition or core register group,
+  // index the entry of a table or array, word the register of a block or page
+  localparam int unsigned MapBlockW = 4;
+
+  typedef enum logic [MapBlockW-1:0] {
+    BlkNone,
+    BlkGlob,
+    BlkSensor,
+    BlkDom,
+    BlkCore,
+    BlkWeight,
+    BlkVf,
+    BlkLeak,
+    BlkBase,
+    BlkCnt,
+    BlkPage
+  } map_block_e;
+
+  typedef struct packed {
+    map_block_e block;
+    map_unit_t  unit;
+    map_index_t index;
+    map_word_t  word;
+    logic       hit;
+    logic       writable;
+  } map_decode_t;
+
 endpackage

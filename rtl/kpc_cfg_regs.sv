@@ -1,0 +1,455 @@
+// Register banks, shadows and timebase
+
+module kpc_cfg_regs
+  import kpc_pkg::*;
+#(
+    parameter kpc_cfg_t Cfg = KpcDefaultCfg
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Write request in cycle 1, commit in cycle 2
+    input  logic                             wr_valid_i,
+    input  map_decode_t                      wr_dec_i,
+    input  logic                             wr_allowed_i,
+    input  map_data_t                        wr_data_i,
+    input  map_strb_t                        wr_strb_i,
+    output logic                             wr_done_o,
+    output logic                             wr_err_o,
+    output logic                             wr_commit_o,
+    // Table state the value checks use
+    input  logic                             vf_ok_i,
+    input  logic                             dvfs_active_i,
+    // Timebase
+    output tick_t                            tick_o,
+    output recip_t                           recip_o,
+    output logic                             tb_pending_o,
+    // Pending copies, as reads return them
+    output glob_regs_t                       glob_pend_o,
+    output part_regs_t  [  Cfg.NumParts-1:0] part_pend_o,
+    output part_idx_t   [  Cfg.NumCores-1:0] core_map_pend_o,
+    // Values the units use
+    output glob_regs_t                       glob_o,
+    output dom_regs_t   [Cfg.NumDomains-1:0] dom_o,
+    output part_regs_t  [  Cfg.NumParts-1:0] part_o,
+    output part_idx_t   [  Cfg.NumCores-1:0] core_map_o,
+    output part_count_t                      act_parts_o,
+    output irq_vec_t                         irq_clear_o
+);
+
+  localparam int unsigned NC = Cfg.NumCores;
+  localparam int unsigned ND = Cfg.NumDomains;
+  localparam int unsigned NP = Cfg.NumParts;
+  localparam int unsigned ByteW = 8;
+
+  typedef logic [NumLevels-1:0][DispW-1:0] droop_disp_t;
+
+  // Register reset values
+  localparam glob_regs_t GlobReset = '{
+      droop_en: 1'b0,
+      cap_en: 1'b0,
+      dvfs_en: 1'b0,
+      guard_en: 1'b0,
+      policy: PolicyFair,
+      action: ActionStretch,
+      parts_in_use: 4'd1,
+      window_cycles: TimeW'(Cfg.WindowCycles),
+      period_windows: TimeW'(Cfg.PeriodWindows),
+      bucket_windows: TimeW'(Cfg.BucketWindows),
+      socket_limit: '1,
+      kp: '0,
+      ki: '0,
+      gain_shift: '0,
+      floor_ratio: 6'd8,
+      ceil_ratio: ratio_t'(Cfg.BootRatio),
+      guard_margin: 16'h0400,
+      vf_guard: 8'd2,
+      hs_timeout: 16'd4000,
+      droop_disp: 16'h48CF,
+      ramp_interval: 16'd100,
+      stagger_interval: 16'd100,
+      wake_level: 4'd4,
+      throttle_level: 4'd4,
+      idle_thr: 16'h0100,
+      weight_shift: 5'd10,
+      headroom: 8'd32,
+      therm_hyst: 12'd16,
+      sensor_min: 12'h001,
+      sensor_max: 12'hFFE,
+      stuck_buckets: 8'd16,
+      stuck_delta: 16'h0800,
+      peak_hyst: 16'h0040,
+      sust_window: 7'd16,
+      irq_en: '0
+  };
+
+  localparam dom_regs_t DomReset = '{
+      hold_time: 16'd64,
+      prop_ceil: 2'd1,
+      droop_thr: {6'd4, 6'd8, 6'd12},
+      droop_hyst: 6'd2,
+      therm_ceil: 6'd16,
+      therm_floor: 6'd8,
+      peak_limit: '1,
+      sust_limit: '1,
+      cap_min: '0,
+      cap_max: '1
+  };
+
+  function automatic part_regs_t part_reset(input part_idx_t index);
+    return '{demand: '0, weight: 8'd1, guarantee: '0, cap: '1, rank: index};
+  endfunction
+
+  // Register storage; shadowed fields of glob_q are the pending copies
+  glob_regs_t           glob_q;
+  policy_e              act_policy_q;
+  action_e              act_action_q;
+  part_count_t          act_parts_q;
+  pwr_t                 act_socket_limit_q;
+  gain_t                act_kp_q;
+  gain_t                act_ki_q;
+  shift_t               act_gain_shift_q;
+  dom_regs_t   [ND-1:0] dom_q;
+  part_regs_t  [NP-1:0] part_q;
+  part_regs_t  [NP-1:0] part_act_q;
+  part_idx_t   [NC-1:0] core_map_q;
+  part_idx_t   [NC-1:0] core_map_act_q;
+  irq_vec_t             irq_clear_q;
+  logic                 wr_exec_q;
+  logic                 wr_err;
+  logic                 wr_commit;
+
+  // Timebase
+  time_t                act_window;
+  time_t                act_period;
+  time_t                act_bucket;
+  recip_t               recip;
+  logic                 tb_pending;
+  logic                 tb_write;
+  tick_t                tick;
+
+  kpc_cfg_timebase #(
+      .Cfg(Cfg)
+  ) u_timebase (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (tb_write),
+      .pend_window_i(glob_q.window_cycles),
+      .pend_period_i(glob_q.period_windows),
+      .pend_bucket_i(glob_q.bucket_windows),
+      .act_window_o (act_window),
+      .act_period_o (act_period),
+      .act_bucket_o (act_bucket),
+      .recip_o      (recip),
+      .pending_o    (tb_pending),
+      .tick_o       (tick)
+  );
+
+  // Keep lint quiet on the flags already folded into wr_allowed_i
+  logic unused_dec_flags;
+  assign unused_dec_flags = ^{wr_dec_i.hit, wr_dec_i.writable};
+
+  // Byte mask of the write
+  map_data_t               wr_mask;
+  time_t                   window_new;
+  time_t                   period_new;
+  logic      [2*TimeW-1:0] period_cycles_q;
+
+  always_comb begin
+    for (int b = 0; b < MapWordBytes; b++) begin
+      wr_mask[b*ByteW+:ByteW] = {ByteW{wr_strb_i[b]}};
+    end
+  end
+
+  // Merge the strobed bytes of the write into a field placed at bit lsb
+  function automatic map_data_t field(input map_data_t old, input int unsigned lsb);
+    return (old & ~(wr_mask >> lsb)) | ((wr_data_i >> lsb) & (wr_mask >> lsb));
+  endfunction
+
+  // Merge the strobed bytes into the fields that the value checks look at
+  logic         dvfs_en_new;
+  policy_e      policy_new;
+  action_e      action_new;
+  part_count_t  parts_new;
+  time_t        bucket_new;
+  sust_window_t sust_new;
+  disp_t        wake_new;
+
+  assign dvfs_en_new = 1'(field(32'(glob_q.dvfs_en), CtrlDvfsEnLsb));
+  assign policy_new = policy_e'(field(32'(glob_q.policy), ModePolicyLsb));
+  assign action_new = action_e'(field(32'(glob_q.action), ModeActionLsb));
+  assign parts_new = part_count_t'(field(32'(glob_q.parts_in_use), ModePartsLsb));
+  assign bucket_new = time_t'(field(32'(glob_q.bucket_windows), 0));
+  assign sust_new = sust_window_t'(field(32'(glob_q.sust_window), 0));
+  assign wake_new = disp_t'(field(32'(glob_q.wake_level), DispatchWakeLsb));
+
+  // Multiply the timebase candidate a cycle ahead of the commit
+  assign window_new = (wr_dec_i.block == BlkGlob && wr_dec_i.word == GwWindow) ? time_t'(field(
+      32'(glob_q.window_cycles), 0
+  )) : glob_q.window_cycles;
+  assign period_new = (wr_dec_i.block == BlkGlob && wr_dec_i.word == GwPeriod) ? time_t'(field(
+      32'(glob_q.period_windows), 0
+  )) : glob_q.period_windows;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_exec_q       <= 1'b0;
+      period_cycles_q <= '0;
+    end else begin
+      wr_exec_q <= wr_valid_i;
+      if (wr_valid_i) begin
+        period_cycles_q <= window_new * period_new;
+      end
+    end
+  end
+
+  // Check the write in its commit cycle
+  logic value_err;
+
+  always_comb begin
+    value_err = 1'b0;
+    if (wr_dec_i.block == BlkGlob) begin
+      unique case (wr_dec_i.word)
+        GwCtrl: value_err = dvfs_en_new && !vf_ok_i;
+        GwMode:
+        value_err = !(policy_new inside {PolicyFair, PolicyStrict, PolicyHardCap}) ||
+            !(action_new inside {ActionStretch, ActionThrottle, ActionBoth}) ||
+            (parts_new == '0) || (32'(parts_new) > NP);
+        GwWindow:
+        value_err = (window_new < MinWindowCycles) || (32'(period_cycles_q) < MinPeriodCycles);
+        GwPeriod: value_err = 32'(period_cycles_q) < MinPeriodCycles;
+        GwBucket: value_err = bucket_new == '0;
+        GwSustWindow: value_err = (sust_new == '0) || (32'(sust_new) > SustWindowMax);
+        GwDispatchLevels: value_err = wake_new == '0;
+        default: value_err = 1'b0;
+      endcase
+    end else if (wr_dec_i.block == BlkVf) begin
+      value_err = glob_q.dvfs_en || dvfs_active_i;
+    end
+  end
+
+  assign wr_err = !wr_allowed_i || value_err;
+  assign wr_commit = wr_exec_q && !wr_err;
+  assign tb_write  = wr_commit && (wr_dec_i.block == BlkGlob) &&
+      (wr_dec_i.word inside {GwWindow, GwPeriod, GwBucket});
+
+  // Global registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      glob_q <= GlobReset;
+    end else if (wr_commit && wr_dec_i.block == BlkGlob) begin
+      unique case (wr_dec_i.word)
+        GwCtrl: begin
+          glob_q.droop_en <= 1'(field(32'(glob_q.droop_en), CtrlDroopEnLsb));
+          glob_q.cap_en   <= 1'(field(32'(glob_q.cap_en), CtrlCapEnLsb));
+          glob_q.dvfs_en  <= 1'(field(32'(glob_q.dvfs_en), CtrlDvfsEnLsb));
+          glob_q.guard_en <= 1'(field(32'(glob_q.guard_en), CtrlGuardEnLsb));
+        end
+        GwMode: begin
+          glob_q.policy       <= policy_new;
+          glob_q.action       <= action_new;
+          glob_q.parts_in_use <= parts_new;
+        end
+        GwWindow: glob_q.window_cycles <= window_new;
+        GwPeriod: glob_q.period_windows <= period_new;
+        GwBucket: glob_q.bucket_windows <= bucket_new;
+        GwSocketLimit: glob_q.socket_limit <= pwr_t'(field(32'(glob_q.socket_limit), 0));
+        GwKp: glob_q.kp <= gain_t'(field(32'(glob_q.kp), 0));
+        GwKi: glob_q.ki <= gain_t'(field(32'(glob_q.ki), 0));
+        GwGainShift: glob_q.gain_shift <= shift_t'(field(32'(glob_q.gain_shift), 0));
+        GwRatioLimits: begin
+          glob_q.floor_ratio <= ratio_t'(field(32'(glob_q.floor_ratio), RatioFloorLsb));
+          glob_q.ceil_ratio  <= ratio_t'(field(32'(glob_q.ceil_ratio), RatioCeilLsb));
+        end
+        GwGuardMargin: glob_q.guard_margin <= pwr_core_t'(field(32'(glob_q.guard_margin), 0));
+        GwVfGuard: glob_q.vf_guard <= vcode_t'(field(32'(glob_q.vf_guard), 0));
+        GwHsTimeout: glob_q.hs_timeout <= time_t'(field(32'(glob_q.hs_timeout), 0));
+        GwDroopDisp: glob_q.droop_disp <= droop_disp_t'(field(32'(glob_q.droop_disp), 0));
+        GwRampInterval: glob_q.ramp_interval <= time_t'(field(32'(glob_q.ramp_interval), 0));
+        GwStaggerInterval:
+        glob_q.stagger_interval <= time_t'(field(32'(glob_q.stagger_interval), 0));
+        GwDispatchLevels: begin
+          glob_q.wake_level     <= wake_new;
+          glob_q.throttle_level <= disp_t'(field(32'(glob_q.throttle_level), DispatchThrottleLsb));
+        end
+        GwIdleThr: glob_q.idle_thr <= pwr_core_t'(field(32'(glob_q.idle_thr), 0));
+        GwWeightShift: glob_q.weight_shift <= shift_t'(field(32'(glob_q.weight_shift), 0));
+        GwHeadroom: glob_q.headroom <= headroom_t'(field(32'(glob_q.headroom), 0));
+        GwThermHyst: glob_q.therm_hyst <= temp_t'(field(32'(glob_q.therm_hyst), 0));
+        GwSensorRange: begin
+          glob_q.sensor_min <= temp_t'(field(32'(glob_q.sensor_min), SensorRangeMinLsb));
+          glob_q.sensor_max <= temp_t'(field(32'(glob_q.sensor_max), SensorRangeMaxLsb));
+        end
+        GwStuck: begin
+          glob_q.stuck_buckets <= bucket_count_t'(field(
+              32'(glob_q.stuck_buckets), StuckBucketsLsb
+          ));
+          glob_q.stuck_delta <= pwr_core_t'(field(32'(glob_q.stuck_delta), StuckDeltaLsb));
+        end
+        GwPeakHyst: glob_q.peak_hyst <= cur_t'(field(32'(glob_q.peak_hyst), 0));
+        GwSustWindow: glob_q.sust_window <= sust_new;
+        GwIrqEn: glob_q.irq_en <= irq_vec_t'(field(32'(glob_q.irq_en), 0));
+        default: ;
+      endcase
+    end
+  end
+
+  // Clear interrupt status one cycle after the commit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_clear_q <= '0;
+    end else if (wr_commit && wr_dec_i.block == BlkGlob && wr_dec_i.word == GwIrqStatus) begin
+      irq_clear_q <= irq_vec_t'(wr_data_i & wr_mask);
+    end else begin
+      irq_clear_q <= '0;
+    end
+  end
+
+  // Domain registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int d = 0; d < ND; d++) begin
+        dom_q[d] <= DomReset;
+      end
+    end else if (wr_commit && wr_dec_i.block == BlkDom) begin
+      for (int d = 0; d < ND; d++) begin
+        if (32'(wr_dec_i.unit) == d) begin
+          unique case (wr_dec_i.word)
+            DwHoldTime: dom_q[d].hold_time <= time_t'(field(32'(dom_q[d].hold_time), 0));
+            DwPropCeil: dom_q[d].prop_ceil <= level_t'(field(32'(dom_q[d].prop_ceil), 0));
+            DwDroopThr: begin
+              for (int l = 0; l < NumLevels - 1; l++) begin
+                dom_q[d].droop_thr[l] <=
+                    count_t'(field(32'(dom_q[d].droop_thr[l]), l * DroopThrStride));
+              end
+              dom_q[d].droop_hyst <= count_t'(field(32'(dom_q[d].droop_hyst), DroopHystLsb));
+            end
+            DwThermRatio: begin
+              dom_q[d].therm_ceil  <= ratio_t'(field(32'(dom_q[d].therm_ceil), ThermCeilLsb));
+              dom_q[d].therm_floor <= ratio_t'(field(32'(dom_q[d].therm_floor), ThermFloorLsb));
+            end
+            DwPeakLimit: dom_q[d].peak_limit <= cur_t'(field(32'(dom_q[d].peak_limit), 0));
+            DwSustLimit: dom_q[d].sust_limit <= cur_t'(field(32'(dom_q[d].sust_limit), 0));
+            DwCapMin: dom_q[d].cap_min <= pwr_t'(field(32'(dom_q[d].cap_min), 0));
+            DwCapMax: dom_q[d].cap_max <= pwr_t'(field(32'(dom_q[d].cap_max), 0));
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Shadowed registers: pending copies take writes, active copies load at the period strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NP; p++) begin
+        part_q[p] <= part_reset(part_idx_t'(p));
+      end
+    end else if (wr_commit && wr_dec_i.block == BlkPage) begin
+      for (int p = 0; p < NP; p++) begin
+        if (32'(wr_dec_i.unit) == p) begin
+          unique case (wr_dec_i.word)
+            PwDemand: part_q[p].demand <= pwr_t'(field(32'(part_q[p].demand), 0));
+            PwWeight: part_q[p].weight <= part_weight_t'(field(32'(part_q[p].weight), 0));
+            PwGuarantee: part_q[p].guarantee <= pwr_t'(field(32'(part_q[p].guarantee), 0));
+            PwCap: part_q[p].cap <= pwr_t'(field(32'(part_q[p].cap), 0));
+            PwRank: part_q[p].rank <= part_idx_t'(field(32'(part_q[p].rank), 0));
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_map_q <= '0;
+    end else if (wr_commit && wr_dec_i.block == BlkCore) begin
+      for (int c = 0; c < NC; c++) begin
+        if (32'(wr_dec_i.index) == c) begin
+          core_map_q[c] <= part_idx_t'(field(32'(core_map_q[c]), 0));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_policy_q       <= GlobReset.policy;
+      act_action_q       <= GlobReset.action;
+      act_parts_q        <= GlobReset.parts_in_use;
+      act_socket_limit_q <= GlobReset.socket_limit;
+      act_kp_q           <= GlobReset.kp;
+      act_ki_q           <= GlobReset.ki;
+      act_gain_shift_q   <= GlobReset.gain_shift;
+      for (int p = 0; p < NP; p++) begin
+        part_act_q[p] <= part_reset(part_idx_t'(p));
+      end
+      core_map_act_q <= '0;
+    end else if (tick.period) begin
+      act_policy_q       <= glob_q.policy;
+      act_action_q       <= glob_q.action;
+      act_parts_q        <= glob_q.parts_in_use;
+      act_socket_limit_q <= glob_q.socket_limit;
+      act_kp_q           <= glob_q.kp;
+      act_ki_q           <= glob_q.ki;
+      act_gain_shift_q   <= glob_q.gain_shift;
+      part_act_q         <= part_q;
+      core_map_act_q     <= core_map_q;
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    glob_o                = glob_q;
+    glob_o.policy         = act_policy_q;
+    glob_o.action         = act_action_q;
+    glob_o.parts_in_use   = act_parts_q;
+    glob_o.window_cycles  = act_window;
+    glob_o.period_windows = act_period;
+    glob_o.bucket_windows = act_bucket;
+    glob_o.socket_limit   = act_socket_limit_q;
+    glob_o.kp             = act_kp_q;
+    glob_o.ki             = act_ki_q;
+    glob_o.gain_shift     = act_gain_shift_q;
+  end
+
+  assign wr_done_o       = wr_exec_q;
+  assign wr_err_o        = wr_err;
+  assign wr_commit_o     = wr_commit;
+  assign tick_o          = tick;
+  assign recip_o         = recip;
+  assign tb_pending_o    = tb_pending;
+  assign glob_pend_o     = glob_q;
+  assign part_pend_o     = part_q;
+  assign core_map_pend_o = core_map_q;
+  assign dom_o           = dom_q;
+  assign part_o          = part_act_q;
+  assign core_map_o      = core_map_act_q;
+  assign act_parts_o     = act_parts_q;
+  assign irq_clear_o     = irq_clear_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_vf_write_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_commit && wr_dec_i.block == BlkVf |-> !glob_q.dvfs_en && !dvfs_active_i);
+  a_dvfs_enable_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(glob_q.dvfs_en) |-> $past(vf_ok_i));
+  a_parts_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_parts_q != '0 && 32'(act_parts_q) <= NP && glob_q.parts_in_use != '0);
+  a_wake_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) glob_q.wake_level != '0);
+  a_modes_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_policy_q inside {PolicyFair, PolicyStrict, PolicyHardCap} &&
+      act_action_q inside {ActionStretch, ActionThrottle, ActionBoth});
+  a_period_long_enough :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      glob_q.window_cycles >= MinWindowCycles &&
+      32'(glob_q.window_cycles) * 32'(glob_q.period_windows) >= MinPeriodCycles);
+  a_commit_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_exec_q |=> !wr_exec_q);
+`endif
+
+endmodule
