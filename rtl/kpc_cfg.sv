@@ -68,8 +68,6 @@ module kpc_cfg
     input  logic         [Cfg.NumDomains-1:0] dom_stretch_i
 );
 
-  localparam int unsigned ByteW = 8;
-
   // Front end
   logic       wr_valid;
   map_addr_t  wr_addr;
@@ -177,18 +175,11 @@ module kpc_cfg
   );
 
   // Sensor thresholds and tables
-  map_data_t wr_mask;
   map_data_t rd_sensor_word;
   map_data_t rd_weight_word;
   map_data_t rd_vf_word;
   map_data_t rd_leak_word;
   map_data_t rd_base_word;
-
-  always_comb begin
-    for (int b = 0; b < MapWordBytes; b++) begin
-      wr_mask[b*ByteW+:ByteW] = {ByteW{wr_strb[b]}};
-    end
-  end
 
   kpc_cfg_tables #(
       .Cfg(Cfg)
@@ -203,7 +194,7 @@ module kpc_cfg
       .wr_unit_i  (wr_dec.unit),
       .wr_index_i (wr_dec.index),
       .wr_data_i  (wr_data),
-      .wr_mask_i  (wr_mask),
+      .wr_strb_i  (wr_strb),
       .rd_unit_i  (rd_dec.unit),
       .rd_index_i (rd_dec.index),
       .rd_sensor_o(rd_sensor_word),

@@ -148,22 +148,42 @@ module kpc_cfg_regs
   logic unused_dec_flags;
   assign unused_dec_flags = ^{wr_dec_i.hit, wr_dec_i.writable};
 
-  // Byte mask of the write
-  map_data_t               wr_mask;
-  time_t                   window_new;
-  time_t                   period_new;
-  logic      [2*TimeW-1:0] period_cycles_q;
-
-  always_comb begin
-    for (int b = 0; b < MapWordBytes; b++) begin
-      wr_mask[b*ByteW+:ByteW] = {ByteW{wr_strb_i[b]}};
-    end
-  end
-
-  // Merge the strobed bytes of the write into a field placed at bit lsb
+  // Merge the strobed bytes of the write into a field placed at bit lsb. Each
+  // byte is a mux on its strobe, which synthesis folds into the flop enables.
   function automatic map_data_t field(input map_data_t old, input int unsigned lsb);
-    return (old & ~(wr_mask >> lsb)) | ((wr_data_i >> lsb) & (wr_mask >> lsb));
+    map_data_t placed;
+    map_data_t merged;
+    placed = old << lsb;
+    for (int b = 0; b < MapWordBytes; b++) begin
+      merged[b*ByteW+:ByteW] = wr_strb_i[b] ? wr_data_i[b*ByteW+:ByteW] : placed[b*ByteW+:ByteW];
+    end
+    return merged >> lsb;
   endfunction
+
+  // Shortest window of each period below PeriodFull windows. From PeriodFull
+  // windows on, any window of MinWindowCycles or more gives a long enough period.
+  localparam int unsigned PeriodFull =
+      (MinPeriodCycles + 32'(MinWindowCycles) - 1) / 32'(MinWindowCycles);
+  localparam int unsigned PeriodFullW = $clog2(PeriodFull);
+
+  typedef time_t [PeriodFull-1:0] window_table_t;
+
+  function automatic window_table_t min_window_table();
+    window_table_t table_out;
+    // Period 0 is refused on its own
+    table_out[0] = '1;
+    for (int p = 1; p < PeriodFull; p++) begin
+      table_out[p] = time_t'((MinPeriodCycles + p - 1) / p);
+    end
+    return table_out;
+  endfunction
+
+  localparam window_table_t MinWindowFor = min_window_table();
+
+  time_t        window_new;
+  time_t        period_new;
+  logic         period_long;
+  logic         period_long_q;
 
   // Merge the strobed bytes into the fields that the value checks look at
   logic         dvfs_en_new;
@@ -182,7 +202,8 @@ module kpc_cfg_regs
   assign sust_new = sust_window_t'(field(32'(glob_q.sust_window), 0));
   assign wake_new = disp_t'(field(32'(glob_q.wake_level), DispatchWakeLsb));
 
-  // Multiply the timebase candidate a cycle ahead of the commit
+  // Check the timebase candidate a cycle ahead of the commit. The pending
+  // window is never below MinWindowCycles, so a period write needs no window check.
   assign window_new = (wr_dec_i.block == BlkGlob && wr_dec_i.word == GwWindow) ? time_t'(field(
       32'(glob_q.window_cycles), 0
   )) : glob_q.window_cycles;
@@ -190,14 +211,17 @@ module kpc_cfg_regs
       32'(glob_q.period_windows), 0
   )) : glob_q.period_windows;
 
+  assign period_long = (32'(period_new) >= PeriodFull) ||
+      ((period_new != '0) && (window_new >= MinWindowFor[period_new[PeriodFullW-1:0]]));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_exec_q       <= 1'b0;
-      period_cycles_q <= '0;
+      wr_exec_q     <= 1'b0;
+      period_long_q <= 1'b0;
     end else begin
       wr_exec_q <= wr_valid_i;
       if (wr_valid_i) begin
-        period_cycles_q <= window_new * period_new;
+        period_long_q <= period_long;
       end
     end
   end
@@ -214,9 +238,8 @@ module kpc_cfg_regs
         value_err = !(policy_new inside {PolicyFair, PolicyStrict, PolicyHardCap}) ||
             !(action_new inside {ActionStretch, ActionThrottle, ActionBoth}) ||
             (parts_new == '0) || (32'(parts_new) > NP);
-        GwWindow:
-        value_err = (window_new < MinWindowCycles) || (32'(period_cycles_q) < MinPeriodCycles);
-        GwPeriod: value_err = 32'(period_cycles_q) < MinPeriodCycles;
+        GwWindow: value_err = (window_new < MinWindowCycles) || !period_long_q;
+        GwPeriod: value_err = !period_long_q;
         GwBucket: value_err = bucket_new == '0;
         GwSustWindow: value_err = (sust_new == '0) || (32'(sust_new) > SustWindowMax);
         GwDispatchLevels: value_err = wake_new == '0;
@@ -298,7 +321,7 @@ module kpc_cfg_regs
     if (!rst_ni) begin
       irq_clear_q <= '0;
     end else if (wr_commit && wr_dec_i.block == BlkGlob && wr_dec_i.word == GwIrqStatus) begin
-      irq_clear_q <= irq_vec_t'(wr_data_i & wr_mask);
+      irq_clear_q <= irq_vec_t'(field('0, 0));
     end else begin
       irq_clear_q <= '0;
     end
@@ -448,6 +471,11 @@ module kpc_cfg_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       glob_q.window_cycles >= MinWindowCycles &&
       32'(glob_q.window_cycles) * 32'(glob_q.period_windows) >= MinPeriodCycles);
+  a_period_check_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_exec_q && wr_dec_i.block == BlkGlob && wr_dec_i.word inside {GwWindow, GwPeriod} &&
+      window_new >= MinWindowCycles |->
+      period_long_q == (32'(window_new) * 32'(period_new) >= MinPeriodCycles));
   a_commit_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_exec_q |=> !wr_exec_q);
 `endif

@@ -16,7 +16,7 @@ module kpc_cfg_tables
     input  map_unit_t                         wr_unit_i,
     input  map_index_t                        wr_index_i,
     input  map_data_t                         wr_data_i,
-    input  map_data_t                         wr_mask_i,
+    input  map_strb_t                         wr_strb_i,
     // Read port, one word per table
     input  map_unit_t                         rd_unit_i,
     input  map_index_t                        rd_index_i,
@@ -38,6 +38,7 @@ module kpc_cfg_tables
   localparam int unsigned NS = Cfg.NumSensors;
   localparam int unsigned NE = Cfg.NumEvents;
   localparam int unsigned DataW = AxiDataW;
+  localparam int unsigned ByteW = 8;
   localparam int unsigned SensorIdxW = $clog2(MaxCores);
   localparam int unsigned WeightIdxW = $clog2(NumEventsFixed);
   localparam int unsigned VfIdxW = $clog2(NumRatios);
@@ -58,13 +59,20 @@ module kpc_cfg_tables
   baseline_t    [ND-1:0] baseline_q;
   logic                  vf_ok_q;
 
-  function automatic map_data_t merge(input map_data_t old);
-    return (old & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+  // Merge the strobed bytes of the write into a field placed at bit lsb. Each
+  // byte is a mux on its strobe, which synthesis folds into the flop enables.
+  function automatic map_data_t field(input map_data_t old, input int unsigned lsb);
+    map_data_t placed;
+    map_data_t merged;
+    placed = old << lsb;
+    for (int b = 0; b < MapWordBytes; b++) begin
+      merged[b*ByteW+:ByteW] = wr_strb_i[b] ? wr_data_i[b*ByteW+:ByteW] : placed[b*ByteW+:ByteW];
+    end
+    return merged >> lsb;
   endfunction
 
-  // Merge the strobed bytes of the write into a field placed at bit lsb
-  function automatic map_data_t field(input map_data_t old, input int unsigned lsb);
-    return (old & ~(wr_mask_i >> lsb)) | ((wr_data_i >> lsb) & (wr_mask_i >> lsb));
+  function automatic map_data_t merge(input map_data_t old);
+    return field(old, 0);
   endfunction
 
   function automatic map_data_t place(input map_data_t value, input int unsigned lsb);
