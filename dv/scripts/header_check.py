@@ -322,7 +322,12 @@ with open(src, "w") as f:
     f.write("  return 0;\n}\n")
 cmd = ["gcc", "-std=c99", "-Wall", "-Wextra", "-Werror", "-I", os.path.join(ROOT, "sw"), src, "-o", exe]
 print("header: " + " ".join(cmd))
-build = subprocess.run(cmd, capture_output=True, text=True)
+try:
+    build = subprocess.run(cmd, capture_output=True, text=True)
+except OSError as exc:
+    fail("cannot run gcc: %s" % exc)
+    print("header: FAILED")
+    sys.exit(1)
 if build.returncode != 0:
     fail("gcc failed:\n" + build.stderr)
     print("header: FAILED")
