@@ -63,6 +63,10 @@ def rtl_lines(path):
             continue
         if not stripped or SKIP_RE.match(text):
             continue
+
+        # Skip lint sinks, which drive nothing
+        if re.match(r"\s*assign unused_", text):
+            continue
         if "<=" not in text and "=" not in text and not stripped.startswith("if ("):
             continue
         if stripped.endswith(",") or stripped.endswith("("):
