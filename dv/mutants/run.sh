@@ -97,6 +97,15 @@ run_row() {
     125) verdict=BUILD_ERROR ;;
     *) verdict=ERROR ;;
   esac
+
+  # Prove a survivor equivalent where the table has an equivalence script for it
+  if [ "$verdict" = SURVIVED ] && [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
+    sed "s|@GOLD@|$out/base|g; s|@GATE@|$tree|g" "$root/dv/mutants/equiv/$id.eqy" > "$tree/$id.eqy"
+    if (cd "$tree" && timeout "$limit" eqy -j 2 -f "$id.eqy") > "$out/$id.eqy.log" 2>&1 &&
+      grep -q "Successfully proved designs equivalent" "$out/$id.eqy.log"; then
+      verdict=EQUIVALENT
+    fi
+  fi
   echo "$verdict" > "$out/$id.result"
   echo "mutant $id ($file:$at, $spec): $verdict"
   # Keep the tree of a mutant that was not killed, for a look
@@ -133,6 +142,7 @@ done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$0" "$1" "$2" "$3" "$4" "$5"'
 
 # Score the run
 killed=0
+equivalent=0
 survived=0
 waived=0
 broken=0
@@ -150,6 +160,9 @@ while IFS=$'\t' read -r id unit file line kind op _ _ spec; do
     fi
   elif [ "$verdict" = KILLED ]; then
     killed=$((killed + 1))
+  elif [ "$verdict" = EQUIVALENT ]; then
+    equivalent=$((equivalent + 1))
+    note="proved equivalent by eqy, dv/mutants/equiv/$id.eqy"
   else
     broken=$((broken + 1))
   fi
@@ -157,7 +170,7 @@ while IFS=$'\t' read -r id unit file line kind op _ _ spec; do
 done <<< "$rows"
 
 total=$(echo "$rows" | wc -l)
-echo "mutants: $total rows, $killed killed, $survived survived, $waived waived, $broken not run to a verdict"
+echo "mutants: $total rows, $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken not run to a verdict"
 if [ "$waived" -gt 2 ]; then
   echo "mutants: FAILED, $waived waivers, at most 2 are allowed"
   exit 1
