@@ -125,7 +125,7 @@ echo "mutants: checking that each catching test passes without a fault"
 copy_tree "$out/base"
 base_fail=0
 while read -r spec; do
-  tag=$(echo "$spec" | tr ': +=' '____')
+  tag=$(echo "$spec" | cut -d' ' -f1 | tr -c 'A-Za-z0-9\n' '_')
   if run_test "$out/base" "$spec" "$out/base_$tag.log"; then
     echo "mutants: base $spec passes"
   else
