@@ -3,8 +3,10 @@ Design review findings
 
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the architecture. They worked concrete
-cases through the plan and reported the faults they could show. A second
-reading of the plan against the requirements added the R-1 case. The table
+cases through the plan and reported the faults they could show. Later
+readings of the design against the requirements added the R cases: R-1 to
+R-6 are cases worked through the RTL, and R-7 to R-11 are
+findings from reading the RTL and its known issues. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
 unless they name a unit testbench (``dv/unit/<unit>``).
@@ -149,3 +151,149 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        table minimum plus guardband for its committed ratio and raises the
        rail first where it is below.
      - ``slow_vf_reenable`` (the case as written, then a guardband raise)
+   * - R-2
+     - High
+     - A partition's per-core budget falls from 6 W to 1.8 W. The first PI
+       update lowers the ratio only partly, to a point where each core leaks
+       2 W. The budget guard drives every dispatch cap of the partition down,
+       and the guard hold froze the integrator whatever the sign of the
+       error, so the ratio never fell further and the cores stayed over
+       budget indefinitely.
+     - Holds (thermal, PROCHOT, sequencer, peak throttle, budget guard) and
+       the windup check stop only upward integration. With a negative error
+       the integrator always steps down, to 0 at the lowest, so the ratio
+       falls until the partition runs within budget.
+     - ``pwr_guard_release`` (the case as written, partition within budget
+       and every guard cap released within 20 control periods), the
+       budget-drop case of ``dv/unit/pi``, ``kpc_ref_selftest``
+       (``make test-ref``) and ``pwr_pi_scipy``
+   * - R-3
+     - High
+     - Tenants A and B share a domain at 1 V with 8 W guaranteed each, a
+       sustained limit of 20 A over 8 buckets and clamps of 5 A and 40 A.
+       After idle the ring headroom let A draw 40 A for four buckets, the
+       next allowances were 0, clamped to 5 A, and B received 5 W in total
+       with A for 40 control periods, where a returning guarantee must be
+       met within 2.
+     - Each bucket's allowance is the ring headroom but never more than the
+       sustained limit, so surplus load cannot borrow from later buckets.
+       The current limiter publishes the sustained limit as power at the
+       domain voltage. The allocator keeps a domain's guaranteed parts whole
+       while they fit the larger of the cap and that power, gives surplus
+       parts what the cap leaves, and cuts guarantees above it to a common
+       level with the domain oversubscription status set.
+     - ``slow_sust_tenant`` (the case as written, B's 8 W within 2 periods,
+       moving average at or below the limit), the R-3 case of
+       ``dv/unit/cur_lim``, the domain_sustained cases of ``dv/unit/alloc``,
+       ``slow_sustained`` and ``kpc_ref_selftest``
+   * - R-4
+     - High
+     - Socket limit 200 W. Partition 0 has 8 idle cores leaking 1 W each and
+       demand 0, the other partitions demand 300 W. Partition 0 got 0 W, the
+       others shared all 200 W and integrated up to it, and the socket
+       settled at 208 W. Cores mapped to a partition not in use added power
+       the same way.
+     - Before the surplus phase the allocator reserves the period-average
+       power of every core outside the partitions in use, then each
+       partition's leakage above its floor allocation, through the
+       remaining budget. A partition's reservation is part of its budget and
+       reduces its surplus claim. Partition budgets plus the unmapped
+       reservation never exceed the limit.
+     - ``pwr_idle_leak`` and ``pwr_idle_leak_unused`` (the case as written
+       and with the leaking cores mapped to a partition not in use, socket
+       within 2% after 20 periods, overshoot under 5%), the idle_leakage
+       cases of ``dv/unit/alloc``, ``kpc_ref_selftest``
+   * - R-5
+     - High
+     - Stuck test 10 buckets and 2 W. A core idles at 1 W for 50 ms with a
+       constant code and steps to 6 W. The age had counted the idle buckets,
+       so the next screening declared the healthy sensor stuck before the
+       silicon could warm, and the domain went to its floor. When power fell
+       back the fault cleared, and it repeated at every step.
+     - The bucket count starts at the screening that sees the power move
+       past the delta from the power at the last code change, and restarts
+       when the code changes. A stuck fault holds until the code changes.
+     - ``slow_stuck_step`` (healthy sensor never faulted, frozen sensor
+       faulted after 10 buckets, held at 1 W and cleared by a code change),
+       the load-step case of ``dv/unit/therm``, ``slow_stuck_sensor``
+   * - R-6
+     - High
+     - Wake level 2 slots, idle threshold 0.5 W. A thread at 15 slots draws
+       3 W. One window of memory stall marks its core idle and drops its
+       limit to 2. At 2 slots it draws 0.4 W, under the threshold, so the
+       core never woke and kept about 13% of its rate, with no status. With
+       a wake level of 0 the core hung.
+     - The estimator judges idle by activity per permitted slot: a core is
+       idle when its dynamic estimate times 15 is below the threshold times
+       the lowest dispatch limit in force since its previous strobe. A limit
+       of 0 in the window leaves the core not idle. A write of wake level 0
+       is refused with SLVERR and changes nothing.
+     - ``kpc_idle_wake`` (the case as written, back to 15 slots within the
+       wake and ramp times, wake level 0 refused), ``dv/unit/pwr_est`` (the
+       R-6 case and random windows against the rule), ``kpc_reg_test`` (wake
+       level writes with partial strobes), ``kpc_droop_wake_test``
+   * - R-7
+     - Medium
+     - Management raised a V/F table minimum above a domain's present rail
+       while DVFS was disabled. The rail was below the table minimum of its
+       running clock until the next enable, and the testbench's invariant
+       monitor disarmed for that span.
+     - The sequencer runs on an active copy of the table. Writes go to the
+       programmed copy. At enable each domain whose rail is below the
+       programmed minimum plus guardband of its committed ratio is raised
+       and acknowledged first, the active copy switches only then, and
+       STATUS.DVFS_ACTIVE rises in the cycle after the switch. The monitor
+       checks every cycle against the table in force and never disarms.
+     - Sequencer proof ``a_rail_active`` (tasks ``prove`` and ``prove2``,
+       table writes between disable and enable free) and its SVA twin,
+       ``slow_vf_reenable`` (raised, lowered and mixed tables),
+       ``slow_dvfs_storm`` (a new table in two of three disable and enable
+       pairs), ``dv/unit/dvfs_seq``
+   * - R-8
+     - High
+     - The socket check divided each domain's window power by its voltage
+       code one domain after another on a restoring divider, so the throttle
+       landed about 198 cycles after the window ended and the socket current
+       exceeded the platform limit in 28 pairs of consecutive windows in one
+       run.
+     - The rail pipeline forms each domain's current with one multiply by a
+       constant reciprocal table. The sum of the latest domain currents is
+       compared with the platform limit at every rail evaluation, so the
+       socket throttle lands in the same cycle as a rail throttle.
+     - ``slow_peak_current`` (socket current from the window powers over the
+       domain voltages, never over the limit in two consecutive windows,
+       under random traffic and sustained load, seeds 1 to 4),
+       ``dv/unit/cur_lim``
+   * - R-9
+     - Medium
+     - With fewer than eight partitions built, a map entry naming a
+       partition that does not exist was counted as a member of one that
+       does, so the reduced builds that the proofs and the layout use did
+       not behave as the full one.
+     - A core belongs to a partition only if its map entry is below both
+       PARTS_IN_USE and the built number of partitions. Any other core gets
+       budget 0, sets the map error status and has its power reserved.
+     - Allocator proof with the map unconstrained (``kpc_alloc prove``), the
+       reduced-size build of ``dv/unit/alloc`` (2 partitions, 8 cores, map
+       entries up to 7)
+   * - R-10
+     - Medium
+     - The configuration unit decoded blocks with bare constants, several
+       ports carried bare widths, and the C header, the RTL and the register
+       tables each held their own copy of the map, so a moved block or field
+       could reach software unnoticed.
+     - Block bases, sizes and strides, decode field widths, register indices
+       and field positions are named once in the register-map section of
+       kpc_pkg, every port has a named type, and ``sw/kpc_regs.h`` carries the
+       same values.
+     - ``make test-header`` (the header built with gcc, every address and
+       field against the register tables of the specification, and the
+       package block values against the header), ``kpc_reg_test``
+   * - R-11
+     - Low
+     - The configuration unit held about 890 lines of logic in one module,
+       past the split size of about 600.
+     - It is split into decode and firewall, register banks with shadows,
+       and the read path, each with its own assertions.
+     - ``make lint elab``, ``kpc_reg_test``, ``kpc_smoke_test``,
+       ``kpc_reset_test`` and the whole of ``make test-top``
