@@ -11,10 +11,18 @@ REF_F      := dv/ref/kpc_ref.f
 TB_OBJ     := $(BUILD)/tb
 TB_BIN     := $(TB_OBJ)/Vkpc_tb
 PYTHON     ?= python3
+COVERAGE   ?= 1
+COV_F      := dv/scripts/verilator_cov.f
 
 VERILATOR_SIM_FLAGS := -f dv/scripts/verilator_sim.f -j $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal test test-unit test-ref test-top test-models tb clean
+# Line, branch and user coverage in the simulation builds (COVERAGE=0 builds without)
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM_FLAGS += -F $(COV_F)
+endif
+export COVERAGE
+
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal test test-unit test-ref test-top test-models tb coverage coverage-report clean
 
 all: lint test elab
 
@@ -59,7 +67,7 @@ test-ref:
 
 tb: $(TB_BIN)
 
-$(TB_BIN): $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) $(TB_F) $(REF_F) dv/scripts/verilator_sim.f
+$(TB_BIN): $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) $(TB_F) $(REF_F) dv/scripts/verilator_sim.f $(COV_F) dv/coverage/tb_off.vlt
 	@mkdir -p $(TB_OBJ)
 	verilator $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(REF_F) -f $(TB_F) --top-module kpc_tb -Mdir $(TB_OBJ) -o Vkpc_tb
 
@@ -70,6 +78,14 @@ test-top: $(TB_BIN)
 test-models:
 	$(PYTHON) dv/scripts/est_numpy.py $(BUILD)/top/pwr_est_trace_1.txt
 	$(PYTHON) dv/scripts/pi_scipy.py $(BUILD)/top/pwr_pi_scipy_1.txt
+
+## coverage: merge the coverage of the unit and top-level runs, rerunning only stale ones, and report
+coverage: $(TB_BIN)
+	bash dv/scripts/coverage.sh $(TB_BIN) $(BUILD)
+
+## coverage-report: report from the coverage data already in the build folder
+coverage-report:
+	bash dv/scripts/coverage.sh --report-only $(TB_BIN) $(BUILD)
 
 ## formal: SymbiYosys proofs at reduced sizes, then the same properties as SVA in Verilator
 formal:

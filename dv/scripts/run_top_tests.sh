@@ -17,11 +17,14 @@ fi
 run_one() {
   local name=$1 seed=$2 args=$3
   local log="$out/${name}_${seed}.log"
+  local cov="$out/${name}_${seed}.cov.dat"
   args=${args//@OUT@/$out}
   local start rc secs verdict
   start=$(date +%s)
+  # Drop the coverage of an earlier run, a coverage build writes it anew
+  rm -f "$cov"
   # shellcheck disable=SC2086
-  "$bin" +TEST="$name" +SEED="$seed" $args > "$log" 2>&1
+  "$bin" +TEST="$name" +SEED="$seed" +verilator+coverage+file+"$cov" $args > "$log" 2>&1
   rc=$?
   secs=$(($(date +%s) - start))
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then

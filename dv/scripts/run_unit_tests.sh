@@ -14,6 +14,8 @@ run_unit() {
   local log="$out/$unit.log"
   local start rc verdict
   start=$(date +%s)
+  # Drop the coverage of an earlier run, every run writes its own
+  rm -f "$out/$unit"/*.cov.dat
   bash "$script" "$out/$unit" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
@@ -27,12 +29,23 @@ run_unit() {
 export -f run_unit
 export out
 
-scripts=(dv/unit/*/run.sh)
-if [ ! -e "${scripts[0]}" ]; then
+# Take every unit testbench, or the ones named in UNITS
+scripts=()
+for script in dv/unit/*/run.sh; do
+  [ -e "$script" ] || continue
+  unit=$(basename "$(dirname "$script")")
+  if [ -n "${UNITS:-}" ] && [[ " $UNITS " != *" $unit "* ]]; then
+    continue
+  fi
+  scripts+=("$script")
+done
+if [ ${#scripts[@]} -eq 0 ]; then
   echo "run_unit_tests: FAILED, no unit testbench found"
   exit 1
 fi
-rm -f "$out"/*.result
+for script in "${scripts[@]}"; do
+  rm -f "$out/$(basename "$(dirname "$script")").result"
+done
 printf '%s\0' "${scripts[@]}" | xargs -0 -n 1 -P "$jobs" bash -c 'run_unit "$0"'
 
 pass=0

@@ -9,8 +9,14 @@ seeds=$3
 shift 3
 mkdir -p "$out"
 
+# Add line, branch and user coverage unless COVERAGE=0
+cov_flags=()
+if [ "${COVERAGE:-1}" != 0 ]; then
+  cov_flags=(-F "$(dirname "$0")/verilator_cov.f")
+fi
+
 echo "build: tb_$name in $out"
-verilator -f "$(dirname "$0")/verilator_sim.f" -j 4 \
+verilator -f "$(dirname "$0")/verilator_sim.f" "${cov_flags[@]}" -j 4 \
   -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
   "$@" > "$out/build.log" 2>&1 ||
   {
@@ -25,7 +31,9 @@ status=0
 for seed in $seeds; do
   echo "run: seed $seed"
   log="$out/seed_$seed.log"
-  "$out/Vtb_$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || status=1
+  rm -f "$out/seed_$seed.cov.dat"
+  "$out/Vtb_$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/seed_$seed.cov.dat" > "$log" 2>&1 || status=1
   grep -v "^- " "$log" | tail -n 3 | sed 's/^/  /'
   grep -q "TEST PASSED" "$log" || status=1
 done

@@ -1,0 +1,3 @@
+--coverage-line
+--coverage-user
+../coverage/tb_off.vlt
