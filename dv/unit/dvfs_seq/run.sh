@@ -31,7 +31,9 @@ for entry in "${runs[@]}"; do
   read -r name seed extra <<< "$entry"
   log="$out/${name}_${seed}.log"
   echo "run: $name seed $seed"
-  "$out/Vtb_dvfs_seq" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" $extra > "$log" 2>&1
+  rm -f "$out/${name}_${seed}.cov.dat"
+  "$out/Vtb_dvfs_seq" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/${name}_${seed}.cov.dat" $extra > "$log" 2>&1
   rc=$?
   tail -n 4 "$log" | sed 's/^/  /'
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
