@@ -15,6 +15,7 @@ class kpc_env;
   kpc_ref_stream      stream;
   kpc_reg_ref         reg_ref;
   kpc_droop_model     droop;
+  kpc_cover           cov;
   kpc_scoreboard      boards[$];
 
   // Event window of the core models and per-domain strobe offsets
@@ -62,6 +63,16 @@ class kpc_env;
     vf_mon.block_reset();
     reg_ref = new();
     add_ref_model(reg_ref);
+    add_cover();
+  endfunction
+
+  // Cover collector, after the register mirror in the reference stream
+  function void add_cover();
+    kpc_cover_axi cover_axi;
+    cov = new(reg_ref);
+    cover_axi = new(cov);
+    stream.models.push_back(cov);
+    axi.observers.push_back(cover_axi);
   endfunction
 
   // Droop reference model, checked in every cycle once added
@@ -126,6 +137,8 @@ class kpc_env;
     snap.cg_rsp = vif.cg_rsp;
     snap.irq = vif.irq;
     snap.prochot_n = vif.prochot_n;
+    snap.sensor = vif.sensor;
+    snap.plat_pwr_limit = vif.plat_pwr_limit;
     released_cycles = next_release_count(released_cycles, snap.rst_n, snap.rst_pulse);
     if (released_cycles == rst_sync_stages + 1) begin
       release_cycle = vif.cycle;

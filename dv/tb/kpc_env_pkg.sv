@@ -16,6 +16,7 @@ package kpc_env_pkg;
   `include "kpc_snap.svh"
   `include "kpc_reg_ref.svh"
   `include "kpc_droop_model.svh"
+  `include "kpc_cover.svh"
   `include "kpc_env.svh"
   `include "kpc_test_base.svh"
 

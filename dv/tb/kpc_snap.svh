@@ -14,6 +14,8 @@ typedef struct {
   logic                                  irq;
   axi_lite_rsp_t                         axi_rsp;
   logic                                  prochot_n;
+  temp_t     [31:0]                      sensor;
+  pwr_t                                  plat_pwr_limit;
   int                                    count[MaxCores];  // detector count before bubbles
 } kpc_snap_t;
 

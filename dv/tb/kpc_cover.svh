@@ -1,0 +1,440 @@
+// Test plan cover points
+
+typedef enum int {
+  CovDvfsRaise,
+  CovDvfsLower,
+  CovDvfsFloorBesideVoltage,
+  CovDvfsTimeout,
+  CovDvfsResync,
+  CovDvfsRailRepair
+} kpc_cov_dvfs_e;
+
+typedef enum int {
+  CovThermWarn,
+  CovThermTrip,
+  CovThermRange,
+  CovThermStuck,
+  CovThermProchot
+} kpc_cov_therm_e;
+
+typedef enum int {
+  CovReqMgmt,
+  CovReqPartInUse,
+  CovReqPartIdle,
+  CovReqRefused
+} kpc_cov_req_e;
+
+typedef enum int {
+  CovIrqSet,
+  CovIrqCleared,
+  CovIrqSetAtClear
+} kpc_cov_irq_e;
+
+typedef enum int {
+  CovCornerDroopVtrans,
+  CovCornerModeInAlloc,
+  CovCornerGuaranteeSum,
+  CovCornerStuck,
+  CovCornerProchotRaise
+} kpc_cov_corner_e;
+
+// Cover collector, fed the reference stream after the register mirror
+class kpc_cover extends kpc_ref_model;
+  kpc_reg_ref regs;
+  axi_access_t pending_acc[$];
+
+  // Previous cycle
+  kpc_snap_t prev;
+  bit        have_prev = 1'b0;
+  int unsigned rel = 0;
+  bit        in_reset = 1'b1;
+
+  // Sequencer view per domain, from the pins
+  int unsigned ratio[MaxDomains];
+  int unsigned vcode[MaxDomains];
+  bit          synced[MaxDomains];
+  bit          enable_seen[MaxDomains];
+  int unsigned vr_age[MaxDomains];
+  int unsigned cg_age[MaxDomains];
+  bit          dvfs_en_prev = 1'b0;
+
+  // Thermal view per sensor
+  longint unsigned frozen_since[32];
+  bit          stuck_seen[32];
+  int unsigned prochot_low = 0;
+
+  // Shadowed state at the last boundary
+  int unsigned policy_prev = 0;
+  int unsigned action_prev = 0;
+  longint unsigned alloc_start = 0;
+  bit          alloc_seen = 1'b0;
+
+  // Interrupt clears awaiting a read
+  bit [IrqCount-1:0] clear_pending = '0;
+
+  covergroup cg_policy with function sample(int unsigned policy, int unsigned parts, bit changed);
+    cp_policy: coverpoint policy {bins fair = {0}; bins strict = {1}; bins hard_cap = {2};}
+    cp_parts: coverpoint parts {bins one = {1}; bins two = {2}; bins eight = {8};}
+    cp_changed: coverpoint changed {bins held = {0}; bins changed = {1};}
+    x_policy_parts_change: cross cp_policy, cp_parts, cp_changed;
+  endgroup
+
+  covergroup cg_action with function sample(int unsigned action);
+    cp_action: coverpoint action {bins stretch = {0}; bins throttle = {1}; bins both = {2};}
+  endgroup
+
+  covergroup cg_action_change with function sample(int unsigned from_action, int unsigned to_action);
+    cp_from: coverpoint from_action {bins stretch = {0}; bins throttle = {1}; bins both = {2};}
+    cp_to: coverpoint to_action {bins stretch = {0}; bins throttle = {1}; bins both = {2};}
+    x_change: cross cp_from, cp_to;
+  endgroup
+
+  covergroup cg_stretch with function sample(int unsigned level, bit released);
+    cp_level: coverpoint level {bins level1 = {1}; bins level2 = {2}; bins level3 = {3};}
+    cp_dir: coverpoint released {bins entered = {0}; bins released = {1};}
+    x_level_dir: cross cp_level, cp_dir;
+  endgroup
+
+  covergroup cg_prop with function sample(bit capped);
+    cp_prop: coverpoint capped {bins uncapped = {0}; bins capped = {1};}
+  endgroup
+
+  covergroup cg_dvfs with function sample(kpc_cov_dvfs_e path);
+    cp_path: coverpoint path {
+      bins raise = {CovDvfsRaise};
+      bins lower = {CovDvfsLower};
+      bins floor_beside_voltage = {CovDvfsFloorBesideVoltage};
+      bins timeout = {CovDvfsTimeout};
+      bins resync = {CovDvfsResync};
+      bins rail_repair = {CovDvfsRailRepair};
+    }
+  endgroup
+
+  covergroup cg_therm with function sample(kpc_cov_therm_e event_kind, bit raising);
+    cp_event: coverpoint event_kind {
+      bins warn = {CovThermWarn};
+      bins trip = {CovThermTrip};
+      bins out_of_range = {CovThermRange};
+      bins stuck = {CovThermStuck};
+      bins prochot = {CovThermProchot};
+    }
+    cp_raising: coverpoint raising {bins steady = {0}; bins during_raise = {1};}
+    x_event_raise: cross cp_event, cp_raising;
+  endgroup
+
+  covergroup cg_limit with function sample(int unsigned domain, bit sustained);
+    cp_domain: coverpoint domain {bins dom[] = {[0 : 7]};}
+    cp_kind: coverpoint sustained {bins peak = {0}; bins sustained = {1};}
+    x_domain_kind: cross cp_domain, cp_kind;
+  endgroup
+
+  covergroup cg_axi with function sample(kpc_cov_req_e requester, bit write, bit slverr);
+    cp_requester: coverpoint requester {
+      bins mgmt = {CovReqMgmt};
+      bins part_in_use = {CovReqPartInUse};
+      bins part_idle = {CovReqPartIdle};
+      bins refused_id = {CovReqRefused};
+    }
+    cp_dir: coverpoint write {bins read = {0}; bins write = {1};}
+    cp_resp: coverpoint slverr {bins okay = {0}; bins slverr = {1};}
+    x_requester_dir_resp: cross cp_requester, cp_dir, cp_resp;
+  endgroup
+
+  covergroup cg_irq with function sample(int unsigned cause, kpc_cov_irq_e what);
+    cp_cause: coverpoint cause {bins cause[] = {[0 : IrqCount - 1]};}
+    cp_what: coverpoint what {
+      bins set = {CovIrqSet};
+      bins cleared = {CovIrqCleared};
+      bins set_at_clear = {CovIrqSetAtClear};
+    }
+    x_cause_what: cross cp_cause, cp_what;
+  endgroup
+
+  covergroup cg_corner with function sample(kpc_cov_corner_e corner);
+    cp_corner: coverpoint corner {
+      bins droop_in_voltage_transition = {CovCornerDroopVtrans};
+      bins mode_change_in_allocation = {CovCornerModeInAlloc};
+      bins guarantees_sum_to_limit = {CovCornerGuaranteeSum};
+      bins stuck_sensor = {CovCornerStuck};
+      bins prochot_in_raise = {CovCornerProchotRaise};
+    }
+  endgroup
+
+  function new(kpc_reg_ref regs);
+    super.new("cover");
+    this.regs = regs;
+    cg_policy = new;
+    cg_action = new;
+    cg_action_change = new;
+    cg_stretch = new;
+    cg_prop = new;
+    cg_dvfs = new;
+    cg_therm = new;
+    cg_limit = new;
+    cg_axi = new;
+    cg_irq = new;
+    cg_corner = new;
+    reset_state();
+  endfunction
+
+  function void reset_state();
+    foreach (ratio[d]) begin
+      ratio[d] = KpcDefaultCfg.BootRatio;
+      vcode[d] = 255;
+      synced[d] = 1'b0;
+      enable_seen[d] = 1'b0;
+      vr_age[d] = 0;
+      cg_age[d] = 0;
+    end
+    dvfs_en_prev = 1'b0;
+    prochot_low = 0;
+    clear_pending = '0;
+    alloc_seen = 1'b0;
+    policy_prev = regs.get(RegMode) & 32'h3;
+    action_prev = (regs.get(RegMode) >> 4) & 32'h3;
+  endfunction
+
+  // Rail code the sequencer needs at a ratio
+  function int unsigned need(int unsigned r);
+    int unsigned v = regs.get(vf_addr(r)) + regs.get(RegVfGuard);
+    return (v > 255) ? 255 : v;
+  endfunction
+
+  // Some domain has a raise handshake open
+  function bit raising(const ref kpc_snap_t s);
+    foreach (ratio[d]) begin
+      if (!synced[d]) continue;
+      if (s.vr_req[d].req && s.vr_req[d].code > vcode[d]) return 1'b1;
+      if (s.cg_req[d].req && s.cg_req[d].ratio > ratio[d]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  virtual function void cycle(const ref kpc_snap_t s);
+    rel = next_release_count(rel, s.rst_n, s.rst_pulse);
+    in_reset = rel <= 2;
+    if (in_reset) begin
+      reset_state();
+      have_prev = 1'b0;
+      pending_acc.delete();
+      return;
+    end
+    if (have_prev) begin
+      sample_droop(s);
+      sample_dvfs(s);
+      sample_therm(s);
+    end
+    sample_accesses(s);
+    prev = s;
+    have_prev = 1'b1;
+  endfunction
+
+  // Droop action, stretch levels and propagation
+  function void sample_droop(const ref kpc_snap_t s);
+    logic [31:0] ctrl = regs.get(RegCtrl);
+    int unsigned action = (regs.get(RegMode) >> 4) & 32'h3;
+    bit droop_now = 1'b0;
+    foreach (s.core_out[c]) begin
+      int unsigned lvl = s.core_out[c].stretch;
+      int unsigned lvl_prev = prev.core_out[c].stretch;
+      if (lvl > lvl_prev) cg_stretch.sample(lvl, 1'b0);
+      if (lvl < lvl_prev) cg_stretch.sample(lvl_prev, 1'b1);
+      if (lvl > 0 || s.core_out[c].dispatch < prev.core_out[c].dispatch) droop_now = 1'b1;
+    end
+    if (ctrl[CtrlDroopEn] && droop_now) cg_action.sample(action);
+
+    // Take a core that rose with the highest riser of its domain as propagated
+    for (int unsigned d = 0; d < MaxDomains; d++) begin
+      int unsigned top = 0, risers = 0;
+      int unsigned ceil = regs.get(dom_addr(d, DomPropCeil)) & 32'h3;
+      bit at_top = 1'b0, at_ceil = 1'b0;
+      for (int unsigned c = 4 * d; c < 4 * d + 4; c++)
+        if (s.core_out[c].stretch > prev.core_out[c].stretch && s.core_out[c].stretch > top)
+          top = s.core_out[c].stretch;
+      for (int unsigned c = 4 * d; c < 4 * d + 4; c++) begin
+        if (s.core_out[c].stretch <= prev.core_out[c].stretch) continue;
+        risers++;
+        if (s.core_out[c].stretch == ceil && ceil < top) at_ceil = 1'b1;
+      end
+      if (risers < 2 || ceil == 0) continue;
+      if (ceil < top && at_ceil) cg_prop.sample(1'b1);
+      else if (ceil >= top) cg_prop.sample(1'b0);
+    end
+
+    // Droop in a domain with an open voltage handshake
+    for (int unsigned d = 0; d < MaxDomains; d++)
+      for (int unsigned c = 4 * d; c < 4 * d + 4; c++)
+        if (s.core_out[c].stretch > prev.core_out[c].stretch && s.vr_req[d].req)
+          cg_corner.sample(CovCornerDroopVtrans);
+  endfunction
+
+  // Sequencer paths from the handshake pins
+  function void sample_dvfs(const ref kpc_snap_t s);
+    logic [31:0] ctrl = regs.get(RegCtrl);
+    bit dvfs_en = ctrl[CtrlDvfsEn];
+    int unsigned timeout = regs.get(RegHsTimeout) & 32'hFFFF;
+    if (dvfs_en && !dvfs_en_prev) foreach (enable_seen[d]) enable_seen[d] = 1'b1;
+    dvfs_en_prev = dvfs_en;
+    foreach (ratio[d]) begin
+      bit vr_rise = s.vr_req[d].req && !prev.vr_req[d].req;
+      bit cg_rise = s.cg_req[d].req && !prev.cg_req[d].req;
+
+      // Launches
+      if (cg_rise) begin
+        if (!synced[d]) cg_dvfs.sample(CovDvfsResync);
+        else if (s.cg_req[d].ratio > ratio[d]) cg_dvfs.sample(CovDvfsRaise);
+        else if (s.cg_req[d].ratio < ratio[d]) cg_dvfs.sample(CovDvfsLower);
+        if (s.vr_req[d].req) cg_dvfs.sample(CovDvfsFloorBesideVoltage);
+      end
+      if (vr_rise && enable_seen[d] && synced[d] && s.vr_req[d].code > vcode[d] &&
+          s.vr_req[d].code == need(ratio[d]))
+        cg_dvfs.sample(CovDvfsRailRepair);
+      if (vr_rise || cg_rise) enable_seen[d] = 1'b0;
+
+      // Handshake ages while a channel is open
+      vr_age[d] = (s.vr_req[d].req || s.vr_rsp[d].ack) ? (vr_rise ? 0 : vr_age[d] + 1) : 0;
+      cg_age[d] = (s.cg_req[d].req || s.cg_rsp[d].lock) ? (cg_rise ? 0 : cg_age[d] + 1) : 0;
+      if (timeout != 0 && (vr_age[d] == timeout || cg_age[d] == timeout)) cg_dvfs.sample(CovDvfsTimeout);
+
+      // Completions
+      if (s.vr_req[d].req && s.vr_rsp[d].ack) vcode[d] = s.vr_req[d].code;
+      if (s.cg_req[d].req && s.cg_rsp[d].lock) begin
+        ratio[d] = s.cg_req[d].ratio;
+        synced[d] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Sensor events and PROCHOT, each against an open raise
+  function void sample_therm(const ref kpc_snap_t s);
+    bit up = raising(s);
+    logic [31:0] range = regs.get(RegSensorRange);
+    logic [31:0] stuck = regs.get(RegStuck);
+    longint unsigned stuck_cycles = longint'(stuck[7:0]) * regs.win * regs.get(RegBucketWindows);
+    for (int unsigned i = 0; i < 32; i++) begin
+      logic [31:0] sreg = regs.get(sensor_addr(i));
+      int unsigned x = s.sensor[i], x_prev = prev.sensor[i];
+      bit in_range = x >= range[11:0] && x <= range[27:16];
+      bit was_in_range = x_prev >= range[11:0] && x_prev <= range[27:16];
+      if (sreg[31]) continue;
+      if (x >= sreg[11:0] && x_prev < sreg[11:0]) cg_therm.sample(CovThermWarn, up);
+      if (x >= sreg[27:16] && x_prev < sreg[27:16]) cg_therm.sample(CovThermTrip, up);
+      if (!in_range && was_in_range) cg_therm.sample(CovThermRange, up);
+
+      // Count a code frozen for the stuck time as a stuck sensor
+      if (x != x_prev) begin
+        frozen_since[i] = s.cycle;
+        stuck_seen[i] = 1'b0;
+      end else if (stuck[7:0] != 0 && !stuck_seen[i] && s.cycle - frozen_since[i] >= stuck_cycles) begin
+        stuck_seen[i] = 1'b1;
+        cg_therm.sample(CovThermStuck, up);
+        cg_corner.sample(CovCornerStuck);
+      end
+    end
+    prochot_low = s.prochot_n ? 0 : prochot_low + 1;
+    if (prochot_low == 6) begin
+      cg_therm.sample(CovThermProchot, up);
+      if (up) cg_corner.sample(CovCornerProchotRaise);
+    end
+  endfunction
+
+  // Sample the boundary after the mirror has loaded its active copies
+  virtual function void clock_edge(const ref kpc_snap_t s);
+    if (!in_reset) sample_boundary(s);
+  endfunction
+
+  // Shadowed registers loaded at a period boundary
+  function void sample_boundary(const ref kpc_snap_t s);
+    logic [31:0] mode = regs.get(RegMode);
+    logic [31:0] ctrl = regs.get(RegCtrl);
+    int unsigned policy = mode[1:0], action = mode[5:4], parts = mode[11:8];
+    if (!regs.period_now) return;
+    if (ctrl[CtrlCapEn]) begin
+      longint unsigned sum = 0;
+      longint unsigned limit = regs.get(RegSocketLimit);
+      bit all_demand = 1'b1;
+      cg_policy.sample(policy, parts, policy != policy_prev);
+      alloc_start = s.cycle;
+      alloc_seen = 1'b1;
+
+      // Guarantees of the partitions in use against the socket limit
+      if (s.plat_pwr_limit < limit) limit = s.plat_pwr_limit;
+      for (int unsigned p = 0; p < parts && p < MaxParts; p++) begin
+        sum += regs.get(part_addr(p, PartGuarantee));
+        if (regs.get(part_addr(p, PartDemand)) == 0) all_demand = 1'b0;
+      end
+      if (all_demand && sum == limit) cg_corner.sample(CovCornerGuaranteeSum);
+    end
+    if (action != action_prev && ctrl[CtrlDroopEn]) begin
+      bit droop_now = 1'b0;
+      foreach (s.core_out[c]) if (s.core_out[c].stretch > 0) droop_now = 1'b1;
+      if (droop_now) cg_action_change.sample(action_prev, action);
+    end
+    policy_prev = policy;
+    action_prev = action;
+  endfunction
+
+  // AXI accesses, classified with the partitions in use when they change state
+  function void sample_accesses(const ref kpc_snap_t s);
+    while (pending_acc.size() > 0 && pending_acc[0].hs_cycle + 2 <= s.cycle) begin
+      axi_access_t acc = pending_acc.pop_front();
+      int unsigned parts = (regs.get(RegMode) >> 8) & 32'hF;
+      logic [15:0] a = {acc.addr[15:2], 2'b00};
+      kpc_cov_req_e req;
+      bit slverr = acc.status == AxiSlverr;
+      if (acc.status != AxiOkay && acc.status != AxiSlverr) continue;
+      if (acc.user == RequesterMgmt) req = CovReqMgmt;
+      else if (acc.user < MaxParts) req = (acc.user < parts) ? CovReqPartInUse : CovReqPartIdle;
+      else req = CovReqRefused;
+      cg_axi.sample(req, acc.write, slverr);
+
+      // Mode write while the allocator runs
+      if (acc.write && !slverr && a == RegMode && alloc_seen && acc.hs_cycle + 2 > alloc_start &&
+          acc.hs_cycle + 2 <= alloc_start + 300)
+        cg_corner.sample(CovCornerModeInAlloc);
+      if (slverr) continue;
+
+      // Interrupt status reads and clears
+      if (acc.write && a == RegIrqStatus) begin
+        for (int unsigned b = 0; b < IrqCount; b++)
+          if (acc.data[b] && acc.strb[b/8]) clear_pending[b] = 1'b1;
+      end
+      if (!acc.write && a == RegIrqStatus) begin
+        for (int unsigned b = 0; b < IrqCount; b++) begin
+          if (acc.data[b]) cg_irq.sample(b, CovIrqSet);
+          if (clear_pending[b]) cg_irq.sample(b, acc.data[b] ? CovIrqSetAtClear : CovIrqCleared);
+        end
+        clear_pending = '0;
+      end
+
+      // Peak and sustained limits seen in the domain flags
+      if (!acc.write && a >= DomBase && a < DomBase + MaxDomains * DomStride &&
+          (a - DomBase) % DomStride == DomFlags) begin
+        int unsigned d = (a - DomBase) / DomStride;
+        if (acc.data[0]) cg_limit.sample(d, 1'b0);
+        if (acc.data[1]) cg_limit.sample(d, 1'b1);
+      end
+    end
+  endfunction
+
+  // Keep accesses sorted by their handshake cycle
+  function void access(axi_access_t acc);
+    int pos = pending_acc.size();
+    while (pos > 0 && pending_acc[pos-1].hs_cycle > acc.hs_cycle) pos--;
+    pending_acc.insert(pos, acc);
+  endfunction
+endclass
+
+// Forwards every completed access to the cover collector
+class kpc_cover_axi extends kpc_axi_observer;
+  kpc_cover cov;
+
+  function new(kpc_cover cov);
+    super.new("cover_axi");
+    this.cov = cov;
+  endfunction
+
+  virtual function void access_done(axi_access_t acc);
+    cov.access(acc);
+  endfunction
+endclass
