@@ -44,3 +44,8 @@
 `KPC_TEST(pwr_est_latency)
 `KPC_TEST(slow_sustained)
 `endif
+// Coverage
+`KPC_TEST(cov_irq_causes)
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(cov_alloc_policy)
+`endif
