@@ -111,6 +111,7 @@ def read_exclusions(path, failures):
             failures.add(f"{path}:{number}: expected 'file | kind | pattern | reason', got: {line}")
             continue
         file, kind, pattern, reason = parts
+        kind, _, comment = kind.partition(":")
         if kind not in ("line", "branch", "any", "bin"):
             failures.add(f"{path}:{number}: kind must be line, branch, any or bin, got {kind}")
             continue
@@ -120,13 +121,9 @@ def read_exclusions(path, failures):
         if len(pattern.replace("*", "").strip()) < 4:
             failures.add(f"{path}:{number}: pattern '{pattern}' is too broad")
             continue
-        rules.append({"file": file, "kind": kind, "pattern": pattern, "reason": reason, "where": f"{path}:{number}",
-                      "matched": 0, "matched_hit": 0})
+        rules.append({"file": file, "kind": kind, "comment": comment, "pattern": pattern, "reason": reason,
+                      "where": f"{path}:{number}", "matched": 0, "matched_hit": 0})
     return rules
-
-
-def squash(text):
-    return " ".join(text.split())
 
 
 def pct(hit, total):
@@ -258,14 +255,16 @@ def main():
             rule["matched"] = -1
     for point in code.values():
         text = sources.get(point["file"], [])
-        src = squash(text[point["line"] - 1]) if 0 < point["line"] <= len(text) else ""
+        src = text[point["line"] - 1].strip() if 0 < point["line"] <= len(text) else ""
         point["src"] = src
         for rule in rules:
             if rule["file"] == "cover" or os.path.normpath(rule["file"]) != point["file"]:
                 continue
             if rule["kind"] not in ("any", point["kind"]):
                 continue
-            if squash(rule["pattern"]) in src:
+            if rule["comment"] and rule["comment"] != point["comment"]:
+                continue
+            if rule["pattern"] in src:
                 rule["matched"] += 1
                 if point["hits"]:
                     rule["matched_hit"] += 1
@@ -379,7 +378,8 @@ def main():
         state = "stale" if rule["matched"] == 0 else f"{max(rule['matched'], 0)} points"
         if rule["matched_hit"]:
             state += f", {rule['matched_hit']} of them hit"
-        out.append(f"  {rule['file']} | {rule['kind']} | {rule['pattern']} | {state} | {rule['reason']}")
+        kind = rule["kind"] + (":" + rule["comment"] if rule["comment"] else "")
+        out.append(f"  {rule['file']} | {kind} | {rule['pattern']} | {state} | {rule['reason']}")
     if not rules:
         out.append("  none")
     out.append("")
