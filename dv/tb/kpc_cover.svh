@@ -41,6 +41,7 @@ typedef enum int {
 // Cover collector, fed the reference stream after the register mirror
 class kpc_cover extends kpc_ref_model;
   kpc_reg_ref regs;
+  kpc_droop_model droop;  // set by the tests that check the droop path
   axi_access_t pending_acc[$];
 
   // Previous cycle
@@ -200,6 +201,16 @@ class kpc_cover extends kpc_ref_model;
     return (v > 255) ? 255 : v;
   endfunction
 
+  // A droop is in progress: a level above 0 in the droop model, else a stretch at the pins
+  function bit droop_active(const ref kpc_snap_t s);
+    if (droop != null) begin
+      foreach (droop.lvl[c]) if (droop.lvl[c] > 0) return 1'b1;
+      return 1'b0;
+    end
+    foreach (s.core_out[c]) if (s.core_out[c].stretch > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Some domain has a raise handshake open
   function bit raising(const ref kpc_snap_t s);
     foreach (ratio[d]) begin
@@ -233,15 +244,13 @@ class kpc_cover extends kpc_ref_model;
   function void sample_droop(const ref kpc_snap_t s);
     logic [31:0] ctrl = regs.get(RegCtrl);
     int unsigned action = (regs.get(RegMode) >> 4) & 32'h3;
-    bit droop_now = 1'b0;
     foreach (s.core_out[c]) begin
       int unsigned lvl = s.core_out[c].stretch;
       int unsigned lvl_prev = prev.core_out[c].stretch;
       if (lvl > lvl_prev) cg_stretch.sample(lvl, 1'b0);
       if (lvl < lvl_prev) cg_stretch.sample(lvl_prev, 1'b1);
-      if (lvl > 0 || s.core_out[c].dispatch < prev.core_out[c].dispatch) droop_now = 1'b1;
     end
-    if (ctrl[CtrlDroopEn] && droop_now) cg_action.sample(action);
+    if (ctrl[CtrlDroopEn] && droop_active(s)) cg_action.sample(action);
 
     // Take a core that rose with the highest riser of its domain as propagated
     for (int unsigned d = 0; d < MaxDomains; d++) begin
@@ -365,11 +374,7 @@ class kpc_cover extends kpc_ref_model;
       end
       if (all_demand && sum == limit) cg_corner.sample(CovCornerGuaranteeSum);
     end
-    if (action != action_prev && ctrl[CtrlDroopEn]) begin
-      bit droop_now = 1'b0;
-      foreach (s.core_out[c]) if (s.core_out[c].stretch > 0) droop_now = 1'b1;
-      if (droop_now) cg_action_change.sample(action_prev, action);
-    end
+    if (action != action_prev && ctrl[CtrlDroopEn] && droop_active(s)) cg_action_change.sample(action_prev, action);
     policy_prev = policy;
     action_prev = action;
   endfunction

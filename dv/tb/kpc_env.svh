@@ -79,6 +79,7 @@ class kpc_env;
   function void add_droop_model();
     droop = new(reg_ref);
     add_ref_model(droop);
+    cov.droop = droop;
   endfunction
 
   function void add_ref_model(kpc_ref_model m);
