@@ -111,10 +111,13 @@ class cov_irq_causes extends slow_test_base;
       set_cause(b, 1'b1);
       wait_set(b);
 
-      // Clear while the cause is present; a pulse cause need not recur in time
-      wr(RegIrqStatus, 1 << b);
-      rd(RegIrqStatus, v);
-      if (b != IrqOverrun) check(v[b], $sformatf("IRQ_STATUS bit %0d cleared while its cause is present", b));
+      // Clear while the cause is present; repeat for the pulse cause until a pulse lands in time
+      for (int n = 0; n < ((b == IrqOverrun) ? 20 : 1); n++) begin
+        wr(RegIrqStatus, 1 << b);
+        rd(RegIrqStatus, v);
+        if (v[b]) break;
+      end
+      check(v[b], $sformatf("IRQ_STATUS bit %0d cleared while its cause is present", b));
       progress($sformatf("cause %0d: remove it", b));
       set_cause(b, 1'b0);
       wait_clear(b);
