@@ -46,6 +46,7 @@
 `endif
 // Coverage
 `KPC_TEST(cov_irq_causes)
+`KPC_TEST(cov_therm_raise)
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(cov_alloc_policy)
 `endif
