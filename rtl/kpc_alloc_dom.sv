@@ -145,6 +145,7 @@ module kpc_alloc_dom
   pwr_t clip_source;
   room_t clip_budget;
   pwr_t dom_limit;
+  core_t first_core;
 
   // Clamp a non-negative difference to the level range
   function automatic room_t clamp_room(input room_diff_t value);
@@ -165,6 +166,9 @@ module kpc_alloc_dom
     return (a < b) ? b : a;
   endfunction
 
+  // Index the domain's cores by shift
+  assign first_core = core_t'(dom_t'(dom_q)) << DomShift;
+
   // Pair sums of the four slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,8 +185,8 @@ module kpc_alloc_dom
       dom_idx_q <= {dom_idx_q[LevelStages-2:0], dom_t'(dom_q)};
       for (int k = 0; k < Slots; k++) begin
         if (k < int'(CPD)) begin
-          d1_guar_q[k]    <= guar_i[int'(dom_t'(dom_q))*CPD+k];
-          d1_surplus_q[k] <= surplus_i[int'(dom_t'(dom_q))*CPD+k];
+          d1_guar_q[k]    <= guar_i[int'(first_core)+k];
+          d1_surplus_q[k] <= surplus_i[int'(first_core)+k];
         end else begin
           d1_guar_q[k]    <= '0;
           d1_surplus_q[k] <= '0;
@@ -197,8 +201,8 @@ module kpc_alloc_dom
         surplus_pair = '0;
         for (int k = 2 * h; k < 2 * h + 2; k++) begin
           if (k < int'(CPD)) begin
-            guar_pair    = guar_pair + (PwrCoreW + 1)'(guar_i[int'(dom_t'(dom_q))*CPD+k]);
-            surplus_pair = surplus_pair + (PwrCoreW + 1)'(surplus_i[int'(dom_t'(dom_q))*CPD+k]);
+            guar_pair    = guar_pair + (PwrCoreW + 1)'(guar_i[int'(first_core)+k]);
+            surplus_pair = surplus_pair + (PwrCoreW + 1)'(surplus_i[int'(first_core)+k]);
           end
         end
         d1_guar_pair_q[h]    <= guar_pair;

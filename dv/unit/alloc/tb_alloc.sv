@@ -324,6 +324,49 @@ module tb_alloc;
     end
   endtask
 
+  // Two cores of one domain at the top of the core budget range, for each row of the cap rule
+  task automatic test_domain_top_range();
+    // Expect mu = 8 over the surplus parts with 17 left under C, then Q kept whole between C
+    // and S, then mu = 48661 over the guaranteed parts above S
+    int cap[3] = '{65448, 65000, 60000};
+    int sust[3] = '{65518, 65518, 65000};
+    int expect0[3] = '{49100, 49092, 48661};
+    int expect1[3] = '{16347, 16339, 16339};
+    for (int n = 0; n < 3; n++) begin
+      alloc_case cs;
+      cs = new($sformatf("domain_top_range_%0d", n));
+      cs.policy = 0;
+      cs.parts_in_use = NP;
+      for (int c = 0; c < NC; c++) cs.core_map[c] = 1;
+      cs.core_map[0] = 0;
+      cs.core_avg[0] = CoreMax;
+      cs.core_avg[1] = CoreMax;
+      cs.guarantee[0] = 49092;
+      cs.guarantee[1] = 16339;
+      cs.demand[0] = CoreMax;
+      cs.demand[1] = CoreMax;
+      cs.dom_cap[0] = cap[n];
+      cs.dom_sust[0] = sust[n];
+      run_and_compare(cs);
+      // Guaranteed parts 49092 and 16339, totals 65535 each
+      sb.check(
+          int'(core_budget[0]) == expect0[n] && int'(core_budget[1]) == expect1[n] &&
+                   core_budget[2] == '0 && core_budget[3] == '0,
+          $sformatf(
+          "%s: core budgets %0d %0d %0d %0d, expected %0d %0d 0 0",
+          cs.name,
+          core_budget[0],
+          core_budget[1],
+          core_budget[2],
+          core_budget[3],
+          expect0[n],
+          expect1[n]
+          ));
+      sb.check(dom_oversub[0] == (n == 2), $sformatf(
+               "%s: dom_oversub[0] %0b", cs.name, dom_oversub[0]));
+    end
+  endtask
+
   // Guarantees alone above a domain cap
   task automatic test_domain_oversub();
     alloc_case cs;
@@ -549,6 +592,7 @@ module tb_alloc;
 
     $display("alloc: directed cases, %0d partitions, %0d cores", NP, NC);
     test_exact_guarantees();
+    test_domain_top_range();
 `ifndef ALLOC_REDUCED
     test_hard_cap_floor();
     test_domain_guarantee();
