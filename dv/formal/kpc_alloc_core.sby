@@ -14,9 +14,6 @@ smtbmc bitwuzla
 [script]
 read_slang kpc_pkg.sv kpc_alloc_core.sv kpc_alloc_core_fv.sv --top kpc_alloc_core_fv
 prep -top kpc_alloc_core_fv
-# Free every product: the budgets must hold whatever the share multiplier returns
-cutpoint t:$mul
-opt_clean
 
 [files]
 ../../rtl/kpc_pkg.sv

@@ -15,7 +15,8 @@ module kpc_alloc_core_fv
     input part_idx_t [NumCore-1:0] core_map_i,
     input logic      [NumCore-1:0] member_i,
     input pwr_t      [NumPart-1:0] budget_i,
-    input pwr_t      [NumPart-1:0] floor_i
+    input pwr_t      [NumPart-1:0] floor_i,
+    input mul_prod_t               mul_p_i
 );
 
   localparam kpc_cfg_t Cfg = '{
@@ -39,6 +40,8 @@ module kpc_alloc_core_fv
   logic                    done;
   pwr_core_t [NumCore-1:0] guar;
   pwr_core_t [NumCore-1:0] surplus;
+  eng_weight_t             mul_a;
+  pwr_t                    mul_b;
 
   kpc_alloc_core #(
       .Cfg(Cfg)
@@ -55,7 +58,10 @@ module kpc_alloc_core_fv
       .floor_i       (floor_i),
       .done_o        (done),
       .guar_o        (guar),
-      .surplus_o     (surplus)
+      .surplus_o     (surplus),
+      .mul_a_o       (mul_a),
+      .mul_b_o       (mul_b),
+      .mul_p_i       (mul_p_i)
   );
 
   // Track a running stage, from start to done or clear

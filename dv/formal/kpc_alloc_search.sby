@@ -14,9 +14,6 @@ smtbmc bitwuzla
 [script]
 read_slang kpc_pkg.sv kpc_alloc_search.sv kpc_alloc_search_fv.sv --top kpc_alloc_search_fv
 prep -top kpc_alloc_search_fv
-# Free every product: the contract must hold whatever the multiplier returns
-cutpoint t:$mul
-opt_clean
 
 [files]
 ../../rtl/kpc_pkg.sv

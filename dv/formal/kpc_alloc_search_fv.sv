@@ -5,14 +5,17 @@ module kpc_alloc_search_fv
 #(
     parameter int unsigned NumPart = 2
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     clear_i,
-    input logic                     start_i,
-    input pwr_t                     budget_i,
-    input logic [        4:0]       shift_i,
-    input pwr_t [NumPart-1:0]       claim_i,
-    input logic [NumPart-1:0][15:0] weight_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           clear_i,
+    input logic                           start_i,
+    input pwr_t                           budget_i,
+    input shift_t                         shift_i,
+    input pwr_t         [NumPart-1:0]     claim_i,
+    input part_weight_t [NumPart-1:0]     weight_i,
+    input logic                           floor_i,
+    input shift_t                         claim_shift_i,
+    input mul_prod_t                      mul_p_i
 );
 
   localparam kpc_cfg_t Cfg = '{
@@ -32,42 +35,57 @@ module kpc_alloc_search_fv
   };
   localparam int unsigned SumW = PwrW + 2;
 
-  logic               done;
-  logic               fit;
-  pwr_t [NumPart-1:0] grant;
-  pwr_t               remain;
+  logic        done;
+  logic        fit;
+  logic        grant_valid;
+  part_idx_t   grant_idx;
+  pwr_t        grant;
+  pwr_t        remain;
+  eng_weight_t mul_a;
+  pwr_t        mul_b;
 
   kpc_alloc_search #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (clear_i),
-      .start_i (start_i),
-      .budget_i(budget_i),
-      .shift_i (shift_i),
-      .claim_i (claim_i),
-      .weight_i(weight_i),
-      .done_o  (done),
-      .fit_o   (fit),
-      .grant_o (grant),
-      .remain_o(remain)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (start_i),
+      .budget_i     (budget_i),
+      .shift_i      (shift_i),
+      .claim_i      (claim_i),
+      .weight_i     (weight_i),
+      .floor_i      (floor_i),
+      .claim_shift_i(claim_shift_i),
+      .done_o       (done),
+      .fit_o        (fit),
+      .grant_valid_o(grant_valid),
+      .grant_idx_o  (grant_idx),
+      .grant_o      (grant),
+      .remain_o     (remain),
+      .mul_a_o      (mul_a),
+      .mul_b_o      (mul_b),
+      .mul_p_i      (mul_p_i)
   );
 
   // Track a running search, from start to done or clear
-  logic                     first_q = 1'b1;
-  logic                     running_q;
-  pwr_t                     budget_q;
-  logic [        4:0]       shift_q;
-  pwr_t [NumPart-1:0]       claim_q;
-  logic [NumPart-1:0][15:0] weight_q;
+  logic                       first_q = 1'b1;
+  logic                       running_q;
+  pwr_t                       budget_q;
+  shift_t                     shift_q;
+  pwr_t         [NumPart-1:0] claim_q;
+  part_weight_t [NumPart-1:0] weight_q;
+  logic                       floor_q;
+  shift_t                     claim_shift_q;
 
   always_ff @(posedge clk_i) begin
-    first_q  <= 1'b0;
-    budget_q <= budget_i;
-    shift_q  <= shift_i;
-    claim_q  <= claim_i;
-    weight_q <= weight_i;
+    first_q       <= 1'b0;
+    budget_q      <= budget_i;
+    shift_q       <= shift_i;
+    claim_q       <= claim_i;
+    weight_q      <= weight_i;
+    floor_q       <= floor_i;
+    claim_shift_q <= claim_shift_i;
     if (!rst_ni || clear_i || done) begin
       running_q <= 1'b0;
     end else if (start_i) begin
@@ -84,36 +102,62 @@ module kpc_alloc_search_fv
       assume (!start_i);
       assume (budget_i == budget_q && shift_i == shift_q);
       assume (claim_i == claim_q && weight_i == weight_q);
+      assume (floor_i == floor_q && claim_shift_i == claim_shift_q);
     end
     if (start_i) begin
       assume (!clear_i);
     end
     if (start_i || running_q) begin
-      assume (shift_i <= 5'd24);
+      assume (shift_i <= shift_t'(24));
+    end
+  end
+
+  // Record the streamed grants and the budget they leave
+  pwr_t [NumPart-1:0] grant_q;
+  logic [NumPart-1:0] granted_q;
+  pwr_t               left_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i) begin
+      grant_q   <= '0;
+      granted_q <= '0;
+      left_q    <= budget_i;
+    end else if (grant_valid) begin
+      grant_q[grant_idx]   <= grant;
+      granted_q[grant_idx] <= 1'b1;
+      left_q               <= left_q - grant;
     end
   end
 
   // Sum the claims and the grants
   logic [SumW-1:0] claim_sum;
-  logic [SumW-1:0] grant_sum_out;
+  logic [SumW-1:0] grant_sum;
   logic            claims_fit;
 
   always_comb begin
-    claim_sum     = '0;
-    grant_sum_out = SumW'(remain);
+    claim_sum = '0;
+    grant_sum = SumW'(remain);
     for (int unsigned p = 0; p < NumPart; p++) begin
-      claim_sum     = claim_sum + SumW'(claim_i[p]);
-      grant_sum_out = grant_sum_out + SumW'(grant[p]);
+      claim_sum = claim_sum + SumW'(claim_i[p]);
+      grant_sum = grant_sum + SumW'(grant_q[p]);
     end
   end
 
   assign claims_fit = claim_sum <= SumW'(budget_i);
 
-  // Check the stage contract at done
+  // Check the stage contract on each grant and at done
   always_comb begin
+    if (rst_ni && grant_valid) begin
+      a_grant_running : assert (running_q);
+      a_grant_index : assert (32'(grant_idx) < NumPart);
+      a_grant_once : assert (!granted_q[grant_idx]);
+      a_grant_left : assert (grant <= left_q);
+    end
     if (rst_ni && done) begin
       a_done_running : assert (running_q);
-      a_grant_sum : assert (grant_sum_out == SumW'(budget_i));
+      a_done_all : assert (granted_q == '1);
+      a_remain : assert (remain == left_q);
+      a_grant_sum : assert (grant_sum == SumW'(budget_i));
       a_fit_flag : assert (fit == claims_fit);
     end
   end
@@ -121,7 +165,10 @@ module kpc_alloc_search_fv
   for (genvar p = 0; p < NumPart; p++) begin : g_part
     always_comb begin
       if (rst_ni && done && claims_fit) begin
-        a_fit_grant : assert (grant[p] == claim_i[p]);
+        a_fit_grant : assert (grant_q[p] == claim_i[p]);
+      end
+      if (rst_ni && !first_q && !granted_q[p]) begin
+        i_ungranted : assert (grant_q[p] == '0);
       end
     end
   end
@@ -133,15 +180,14 @@ module kpc_alloc_search_fv
   localparam logic [2:0] StGrant = 3'd3;
   localparam logic [2:0] StDone = 3'd4;
 
-  logic            issuing;
-  logic            issue_idx;
-  logic [     4:1] stage_valid;
-  logic [     4:1] stage_idx;
-  logic [     4:1] stage_last;
-  logic            granted_first;
-  logic            granted_second;
-  logic [SumW-1:0] grant_sum;
-  logic [     2:0] state;
+  logic       issuing;
+  logic       issue_idx;
+  logic [4:1] stage_valid;
+  logic [4:1] stage_idx;
+  logic [4:1] stage_last;
+  logic       granted_first;
+  logic       granted_second;
+  logic [2:0] state;
 
   assign state = 3'(u_dut.state_q);
   assign issuing = u_dut.issuing_q;
@@ -155,12 +201,6 @@ module kpc_alloc_search_fv
   // Count a partition as granted once it has left the pipeline
   assign granted_first = !issuing && ((stage_valid & ~stage_idx) == '0);
   assign granted_second = !issuing && (stage_valid == '0);
-
-  always_comb begin
-    grant_sum = SumW'(u_dut.remain_q);
-    if (granted_first) grant_sum = grant_sum + SumW'(u_dut.grant_q[0]);
-    if (granted_second) grant_sum = grant_sum + SumW'(u_dut.grant_q[1]);
-  end
 
   // Relate the pipeline to the operands. These invariants are proved like
   // the contract and make it inductive over the long bisection.
@@ -191,10 +231,15 @@ module kpc_alloc_search_fv
           i_pair_4 : assert (stage_idx[4]);
         end
       end
+      if (running_q) begin
+        i_left : assert (u_dut.remain_q == left_q);
+      end
       if (state == StCheck || state == StSearch) begin
         i_remain : assert (u_dut.remain_q == budget_i);
+        i_none_granted : assert (granted_q == '0 && grant_q == '0);
       end
       if (state == StGrant || state == StDone) begin
+        i_granted : assert (granted_q == {granted_second, granted_first});
         i_grant_kept : assert (grant_sum == SumW'(budget_i));
       end
     end
@@ -234,10 +279,10 @@ module kpc_alloc_search_fv
         i_fit_unbounded : assert (u_dut.unbounded_q == fit);
       end
       if ((state == StGrant || state == StDone) && fit && granted_first) begin
-        i_fit_first : assert (u_dut.grant_q[0] == claim_i[0]);
+        i_fit_first : assert (grant_q[0] == claim_i[0]);
       end
       if ((state == StGrant || state == StDone) && fit && granted_second) begin
-        i_fit_second : assert (u_dut.grant_q[1] == claim_i[1]);
+        i_fit_second : assert (grant_q[1] == claim_i[1]);
       end
     end
   end

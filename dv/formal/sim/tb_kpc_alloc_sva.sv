@@ -76,6 +76,7 @@ module tb_kpc_alloc_sva;
   pwr_t plat_q = '0;
   pwr_t limit_q = '0;
   pwr_t cap_q = '0;
+  pwr_t sust_q = '0;
   logic ran_q = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -88,6 +89,7 @@ module tb_kpc_alloc_sva;
         ran_q   <= 1'b1;
         limit_q <= (glob.socket_limit < plat_q) ? glob.socket_limit : plat_q;
         cap_q   <= dom_cap[0];
+        sust_q  <= dom_sust_pwr[0];
       end
     end
   end
@@ -115,28 +117,43 @@ module tb_kpc_alloc_sva;
 
   assign claims_fit = claim_sum <= (PwrW + 2)'(limit_q);
 
-  // Sum the published budgets
+  // Sum the published budgets and the domain bound
   logic [PwrW+1:0] socket_sum;
   logic [NumPart-1:0][PwrW+1:0] part_sum;
   logic [PwrW+1:0] dom_sum;
+  logic [PwrW+1:0] dom_bound;
   logic stray;
 
+  // Bound a domain by max(C, min(Q, max(C, S)))
+  function automatic logic [PwrW+1:0] bound(input logic [PwrW+1:0] guar, input pwr_t cap,
+                                            input pwr_t sust);
+    logic [PwrW+1:0] rail;
+    logic [PwrW+1:0] value;
+    rail  = (cap > sust) ? (PwrW + 2)'(cap) : (PwrW + 2)'(sust);
+    value = (guar < rail) ? guar : rail;
+    return ((PwrW + 2)'(cap) > value) ? (PwrW + 2)'(cap) : value;
+  endfunction
+
   always_comb begin
-    socket_sum = '0;
+    logic [PwrW+1:0] guar_sum;
+    socket_sum = (PwrW + 2)'(u_dut.unmapped_res_q);
     part_sum   = '0;
     dom_sum    = '0;
+    guar_sum   = '0;
     stray      = 1'b0;
     for (int unsigned p = 0; p < NumPart; p++) begin
       socket_sum = socket_sum + (PwrW + 2)'(part_budget[p]);
     end
     for (int unsigned c = 0; c < NumCore; c++) begin
-      dom_sum = dom_sum + (PwrW + 2)'(core_budget[c]);
+      dom_sum  = dom_sum + (PwrW + 2)'(core_budget[c]);
+      guar_sum = guar_sum + (PwrW + 2)'(u_dut.core_guar[c]);
       if (int'(core_map[c]) < NumPart && int'(core_map[c]) < int'(glob.parts_in_use)) begin
         part_sum[core_map[c]] = part_sum[core_map[c]] + (PwrW + 2)'(core_budget[c]);
       end else if (core_budget[c] != '0) begin
         stray = 1'b1;
       end
     end
+    dom_bound = bound(guar_sum, cap_q, sust_q);
   end
 
   // Conservation properties, the same as the proof
@@ -147,7 +164,7 @@ module tb_kpc_alloc_sva;
   assert property (@(posedge clk) disable iff (!rst_n) done |-> socket_sum <= (PwrW + 2)'(limit_q));
 
   a_dom_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> dom_sum <= (PwrW + 2)'(cap_q));
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> dom_sum <= dom_bound);
 
   a_unmapped_zero :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !stray);
@@ -162,40 +179,73 @@ module tb_kpc_alloc_sva;
         done && claims_fit |-> part_budget[p] >= claim[p]);
   end
 
-  // Stage contracts, the same as the stage proofs
+  // Stage contracts on the real stages
+  logic search_run_q = 1'b0;
+  pwr_t [NumPart-1:0] eng_grant_q = '0;
+  logic [NumPart-1:0] eng_granted_q = '0;
+  pwr_t eng_left_q = '0;
   logic [PwrW+1:0] eng_claim_sum;
   logic [PwrW+1:0] eng_grant_sum;
   logic [NumPart-1:0][PwrW+1:0] core_total;
   logic core_stray;
   logic [PwrW+1:0] dom_out_sum;
+  logic [PwrW+1:0] dom_guar_sum;
   logic [NumCore-1:0] dom_core_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.start || u_dut.eng_done) begin
+      search_run_q <= 1'b0;
+    end else if (u_dut.eng_start_q) begin
+      search_run_q <= 1'b1;
+    end
+    if (!rst_n || u_dut.eng_start_q) begin
+      eng_grant_q   <= '0;
+      eng_granted_q <= '0;
+      eng_left_q    <= u_dut.eng_budget_q;
+    end else if (u_dut.eng_grant_valid) begin
+      eng_grant_q[u_dut.eng_grant_idx]   <= u_dut.eng_grant;
+      eng_granted_q[u_dut.eng_grant_idx] <= 1'b1;
+      eng_left_q                         <= eng_left_q - u_dut.eng_grant;
+    end
+  end
 
   always_comb begin
     eng_claim_sum = '0;
-    eng_grant_sum = (PwrW + 2)'(u_dut.eng_remain);
+    eng_grant_sum = (PwrW + 2)'(eng_left_q);
+    core_total = '0;
+    core_stray = 1'b0;
+    dom_out_sum = '0;
+    dom_guar_sum = '0;
     for (int unsigned p = 0; p < NumPart; p++) begin
       eng_claim_sum = eng_claim_sum + (PwrW + 2)'(u_dut.eng_claim_q[p]);
-      eng_grant_sum = eng_grant_sum + (PwrW + 2)'(u_dut.eng_grant[p]);
+      eng_grant_sum = eng_grant_sum + (PwrW + 2)'(eng_grant_q[p]);
     end
-    core_total  = '0;
-    core_stray  = 1'b0;
-    dom_out_sum = '0;
     for (int unsigned c = 0; c < NumCore; c++) begin
       if (u_dut.member_q[c]) begin
-        core_total[1'(core_map[c])] = core_total[1'(core_map[c])] +
+        core_total[core_map[c]] = core_total[core_map[c]] +
             (PwrW + 2)'(u_dut.core_guar[c]) + (PwrW + 2)'(u_dut.core_surplus[c]);
       end else if (u_dut.core_guar[c] != '0 || u_dut.core_surplus[c] != '0) begin
         core_stray = 1'b1;
       end
       dom_out_sum = dom_out_sum + (PwrW + 2)'(u_dut.dom_budget[c]);
+      dom_guar_sum = dom_guar_sum + (PwrW + 2)'(u_dut.core_guar[c]);
       dom_core_ok[c] = 17'(u_dut.dom_budget[c]) <=
           17'(u_dut.core_guar[c]) + 17'(u_dut.core_surplus[c]);
     end
   end
 
-  a_search_sum :
+  a_search_grant_running :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.eng_grant_valid |-> search_run_q);
+
+  a_search_grant_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.eng_done |-> eng_grant_sum == (PwrW + 2)'(u_dut.eng_budget_q));
+      u_dut.eng_grant_valid |-> int'(u_dut.eng_grant_idx) < NumPart &&
+      !eng_granted_q[u_dut.eng_grant_idx] && u_dut.eng_grant <= eng_left_q);
+
+  a_search_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.eng_done |-> search_run_q && eng_granted_q == '1 && u_dut.eng_remain == eng_left_q &&
+      eng_grant_sum == (PwrW + 2)'(u_dut.eng_budget_q));
 
   a_search_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -203,12 +253,12 @@ module tb_kpc_alloc_sva;
 
   a_search_fit_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.eng_done && u_dut.eng_fit |-> u_dut.eng_grant == u_dut.eng_claim_q);
+      u_dut.eng_done && u_dut.eng_fit |-> eng_grant_q == u_dut.eng_claim_q);
 
   a_core_unmapped_zero :
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.core_done |-> !core_stray);
 
-  for (genvar p = 0; p < NumPart; p++) begin : g_core_part
+  for (genvar p = 0; p < NumPart; p++) begin : g_core
     a_core_part_sum :
     assert property (@(posedge clk) disable iff (!rst_n)
         u_dut.core_done |-> core_total[p] <= (PwrW + 2)'(u_dut.budget_q[p]));
@@ -223,7 +273,7 @@ module tb_kpc_alloc_sva;
 
   a_dom_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.dom_done |-> dom_out_sum <= (PwrW + 2)'(u_dut.dom_cap_q[0]));
+      u_dut.dom_done |-> dom_out_sum <= bound(dom_guar_sum, u_dut.dom_cap_q[0], u_dut.dom_sust_q[0]));
 
   a_dom_core_total :
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.dom_done |-> &dom_core_ok);
@@ -244,7 +294,7 @@ module tb_kpc_alloc_sva;
     if (rst_n && done) begin
       dones++;
       if (run_cycles > longest) longest = run_cycles;
-      if (socket_sum > (PwrW + 2)'(limit_q) || dom_sum > (PwrW + 2)'(cap_q) || stray) errors++;
+      if (socket_sum > (PwrW + 2)'(limit_q) || dom_sum > dom_bound || stray) errors++;
       for (int unsigned p = 0; p < NumPart; p++) begin
         if (part_sum[p] > (PwrW + 2)'(part_budget[p])) errors++;
         if (claims_fit && part_budget[p] < claim[p]) errors++;
@@ -255,7 +305,7 @@ module tb_kpc_alloc_sva;
         if (int'(core_map[c]) >= NumPart && int'(core_map[c]) < int'(glob.parts_in_use)) strays++;
       end
     end
-    run_cycles = start_q ? 1 : run_cycles + 1;
+    run_cycles = (tick.period && glob.cap_en) ? 0 : run_cycles + 1;
   end
 
   // Draw a power value, often small, sometimes near full scale
