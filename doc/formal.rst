@@ -234,8 +234,10 @@ The allocator is proved in four parts at 2 partitions, 2 cores and 1
 domain: one proof for each of its three pipelined stages (the partition
 search, the core stage and the domain stage) and one for the allocator
 around them, in which the stages are black boxes. Together they prove this
-statement about every publication (``done_o``), where L is the limit and C
-the domain cap recorded at the strobe, d_p the effective demand, g_p the
+statement about every publication (``done_o``), where L is the limit, C the
+domain cap and S the sustained-limit power recorded at the strobe, R_u the
+power reserved for cores outside every partition, Q the sum of the
+guaranteed parts from the core phase, d_p the effective demand, g_p the
 guarantee and k_p the cap:
 
 .. list-table::
@@ -245,7 +247,7 @@ guarantee and k_p the cap:
    * - Assertion
      - Meaning
    * - ``a_socket_sum``
-     - The partition budgets sum to at most L.
+     - The partition budgets plus R_u sum to at most L.
    * - ``a_guarantee``
      - When the floor claims c_p fit in L, every partition budget is at
        least its claim, c_p = min(d_p, g_p) (also at most k_p in hard-cap
@@ -257,21 +259,31 @@ guarantee and k_p the cap:
      - A core outside every partition in use has budget 0. This includes a
        core whose map entry names a partition that does not exist.
    * - ``a_dom_sum``
-     - The domain's core budgets sum to at most C.
+     - The domain's core budgets sum to at most max(C, min(Q, max(C, S))),
+       the bound of the three cases of the domain cap rule.
    * - ``a_done_after_start``
      - No publication without an allocation.
 
-Every multiplier output is replaced by a free value (``cutpoint``), so the
-proofs hold whatever the products are. This covers the search levels, the
-claims and the residue shares, because each stage hands out budget through
-remaining-budget registers alone.
+The core map, ``core_leak_i``, ``core_avg_i`` and ``dom_sust_pwr_i`` are
+free. Every product is free as well, so the proofs hold whatever the
+multipliers return. The search and core stages take their products from the
+multiplier that ``kpc_alloc`` shares between them, so their harnesses drive
+the product input freely, and the allocator and domain harnesses replace
+every multiplier output by a free value (``cutpoint``). This covers the
+search levels, the claims, the residue shares and the domain water levels,
+because each stage hands out budget through remaining-budget registers
+alone. The domain stage indexes the cores of a domain with a shift, so the
+cut leaves its operand selection intact.
 
 Stage contracts
 ~~~~~~~~~~~~~~~
 
 Each stage proof assumes what the allocator gives the stage and proves what
 the stage returns. The allocator proof asserts the first and assumes the
-second, on the same signals in the same cycle.
+second, on the same signals in the same cycle. The search contract is
+stated on the grants as they stream out. Both harnesses record them in the
+same way: the grant of each partition, which partitions have a grant, and
+what the budget less the grants so far leaves, all cleared by a start.
 
 .. list-table::
    :header-rows: 1
@@ -279,35 +291,41 @@ second, on the same signals in the same cycle.
 
    * - Stage
      - Given (asserted by ``kpc_alloc_fv``)
-     - Returned at ``done_o`` (assumed by ``kpc_alloc_fv``)
+     - Returned (assumed by ``kpc_alloc_fv``)
    * - Search
      - A start only while idle and never with ``clear_i``. Budget, shift,
-       claims and weights held while running, shift at most 24.
-     - Grants plus the remainder equal the budget. ``fit_o`` is high exactly
-       when the claims sum to at most the budget, and then every grant
-       equals its claim.
+       claims, weights, floor flag and claim shift held while running,
+       shift at most 24.
+     - A grant only while running, for a partition that exists and has no
+       grant yet, and at most what the budget less the earlier grants
+       leaves. At ``done_o`` every partition has its grant, ``remain_o`` is
+       what is left, ``fit_o`` is high exactly when the claims sum to at
+       most the budget, and then every grant equals its claim.
    * - Core
      - A start only while idle and never with ``clear_i``. Map, membership,
        partition budgets and floors held while running. Claims free.
-     - For each partition, the guaranteed plus surplus parts of its member
-       cores (by the stage's own index of the map) sum to at most its
-       budget, and a non-member core has both parts 0. The parts hold in
-       every cycle after one in which the stage was idle or done with no
-       start and no clear.
+     - At ``done_o``, for each partition, the guaranteed plus surplus parts
+       of its member cores (by the stage's own index of the map) sum to at
+       most its budget, and a non-member core has both parts 0. The parts
+       hold in every cycle after one in which the stage was idle or done
+       with no start and no clear.
    * - Domain
-     - A start only while idle and never with ``clear_i``. Parts and cap held
-       while running.
-     - The core budgets sum to at most the cap, and no core budget exceeds
-       its guaranteed plus surplus part.
+     - A start only while idle and never with ``clear_i``. Parts, cap and
+       sustained limit held while running.
+     - At ``done_o`` the core budgets sum to at most max(C, min(Q, max(C,
+       S))) for the cap, sustained limit and guaranteed parts it was given,
+       and no core budget exceeds its guaranteed plus surplus part.
 
 The parts compose as follows. Within one cycle the checks depend on each
-other in one direction only: the inputs of the search and core stages come
-from allocator registers, the core stage's guarantee then gives the domain
-stage's held inputs, and the domain stage's guarantee gives the statement.
-So in the first cycle in which any of these checks failed in the complete
-allocator, the check that failed first in this order would contradict the
-proof that contains it. Hence all of them hold in every cycle, and the
-statement holds for the allocator with its real stages.
+other in one direction only. The inputs of the search and core stages come
+from allocator registers and harness trackers, the core stage's result then
+gives the domain stage's start and held inputs, and the domain stage's
+result gives the statement. No stage contract assumes anything about its
+own outputs in the cycle it is checked. So in the first cycle in which any
+of these checks failed in the complete allocator, the check that failed
+first in this order would contradict the proof that contains it. Hence all
+of them hold in every cycle, and the statement holds for the allocator with
+its real stages.
 
 Harnesses
 ~~~~~~~~~
@@ -325,42 +343,61 @@ map, the platform limit, the averages, the domain cap, ``core_leak_i`` and
 The map is free. An entry of 2 to 7 with two partitions names a partition
 that does not exist, and the allocator must treat such a core as outside
 every partition. White-box invariants (``i_*``) tie the phase to the stage
-activity, carry the recorded limit and the specification's floor claims
-through the setup steps, keep floor grants plus remainder equal to L and
-surplus grants within the remainder (also for strict priority, where the
-partitions already served plus the remainder equal it), and keep the core
-stage's result within the budgets through the domain stage. With them the
-set is 1-inductive. The task runs at depth 4 so that its base case reaches
-the setup steps of an allocation from reset, where a fault in the setup shows
-as a failure with a trace rather than as an undecided induction.
+activity and carry the recorded limits and the specification's floor claims
+through the setup steps. They keep the floor grants plus the remainder equal
+to L from the floor phase on. Through the reservation, surplus and strict
+phases they keep the partition budgets (or the floor of a partition not yet
+reserved) plus R_u plus what remains to be handed out equal to L, bound each
+budget plus that remainder by L, and keep every budget at or above its
+floor. From the core phase on the budgets plus R_u stay within L, and the
+core stage's result stays within the budgets through the domain stage.
 
-``kpc_alloc_search_fv`` runs the search alone with free operands that hold
-from start to done. Its invariants pin the four-stage pipeline for two
-partitions, keep the claims in the pipeline equal to the operands during
-the claim check, and keep the remainder plus the grants so far equal to the
-budget during the grant pass. They make the contract 4-inductive across the
-26 sweeps of the bisection.
+The allocator proof runs as two tasks with the same harness. Task ``phases``
+proves the phase, stage and floor invariants, the reservation sum and the
+statement on the core budgets (``a_part_sum``, ``a_unmapped_zero``,
+``a_dom_sum``). Task ``prove`` takes those as proved, through a define that
+turns them into assumptions, and proves the surplus and strict sums,
+``a_socket_sum`` and ``a_guarantee``. A property that one task proves for
+every reachable state may be assumed by another, and ``phases`` assumes
+nothing that ``prove`` proves. Each task is 1-inductive. The split halves the
+size of each induction step, which keeps each task within the CPU budget of
+the CI runners.
 
-``kpc_alloc_core_fv`` runs the core stage alone. It tracks which cores have
-been written since the remaining budgets were loaded, and its invariants
-place every core of the grant pass in exactly one pipeline stage or among the
-written cores, in order, and keep each partition's remainder plus the totals
-taken by its cores equal to its budget. They make the contract 4-inductive
-across the 16 sweeps of the level search.
+``kpc_alloc_search_fv`` runs the search alone with free operands and a free
+product that hold from start to done. Its invariants pin the four-stage
+pipeline for two partitions, keep the claims in the pipeline equal to the
+operands during the claim check, tie the recorded grants to the partitions
+that have left the pipeline, and keep the remainder plus the grants so far
+equal to the budget during the grant pass. They make the contract
+4-inductive across the 26 sweeps of the bisection.
 
-``kpc_alloc_dom_fv`` is described with the results above: at ``done_o`` the
-core budgets of the domain sum to at most the cap, and no core receives more
-than its guaranteed plus surplus part.
+``kpc_alloc_core_fv`` runs the core stage alone with a free product. It
+tracks which cores have been written since the remaining budgets were
+loaded, and its invariants place every core of the grant pass in exactly one
+pipeline stage or among the written cores, in order, and keep each
+partition's remainder plus the totals taken by its cores equal to its
+budget. They make the contract 4-inductive across the 16 sweeps of the level
+search.
+
+``kpc_alloc_dom_fv`` runs the domain stage alone with free parts, cap and
+sustained limit that hold from start to done. Its invariants tie the first
+three stages of the level pipeline to the operands, so that the remaining
+cap is loaded with the bound of the case, and place each core of the grant
+pass in one pipeline stage or among the written cores, with the written
+budgets plus the remaining cap equal to the bound. They make the contract
+4-inductive across the 12-stage level pipeline.
 
 The search and allocator tasks also reach covers: a fitting grant and a
-bisection step of the search, and publications with fitting guarantees and
-with a capped domain. The core stage has no cover task, because its first
-publication comes about 120 cycles after the start, beyond a practical cover
-depth. The property simulation reaches it in every allocation.
+bisection step of the search, and publications with fitting guarantees,
+with reserved power and with a capped domain. The core stage has no cover
+task, because its first publication comes about 120 cycles after the start,
+beyond a practical cover depth. The property simulation reaches it in every
+allocation.
 
 Left out: the accuracy of the search against exact water-filling, the
-oversubscription and map-error flags, and the timing of ``done_o``. These
-are covered by the allocator's own testbench.
+values of the reservations, the oversubscription and map-error flags, the
+guaranteed parts of a domain kept whole below max(C, S), and the timing of
+``done_o``. These are covered by the allocator's own testbench.
 
 Known issues
 ------------
@@ -374,15 +411,23 @@ the top-code voltage handshake in that state before any clock request, and
 ``a_resync_clock_on_rail`` is proved in tasks ``prove`` and ``prove2``. The
 unit testbench replays the case as ``fboot_table_raise``.
 
-With two partitions, a map entry of 2 to 7 and ``parts_in_use`` of 3 or
-more, the allocator counts the core as a member of a partition that does not
-exist and publishes a non-zero budget for it (seen in simulation with entry
-2 and ``parts_in_use`` 3: both cores received 16). At the full size of eight
-partitions every 3-bit entry names a partition that exists, so this occurs
-only in reduced builds. The allocator proof leaves the map free, so
-``i_member`` fails in the base case on this design until the allocator
-treats such a core as outside every partition, and the allocator property
-simulation fails ``a_unmapped_zero`` on some seeds.
+A core whose map entry names a partition that the build does not have (2 to
+7 with two partitions) is now treated as outside every partition whatever
+``parts_in_use`` holds, so ``i_member`` and ``a_unmapped_zero`` hold on the
+allocator with the free map.
+
+The first run of the domain stage proof against the cap with the sustained
+limit failed at 1 domain of 2 cores: with C = 65448, S = 65518, guaranteed
+parts 49092 and 16339 and surplus parts 65535, the stage granted 65455 and 0.
+The trace came from the proof setup, not from the stage. The cut of every
+multiplier output also freed the product in the index of the domain's
+cores, so the first pipeline stages read parts of no domain and loaded the
+remaining cap with their bound. In simulation the stage grants 49100 and
+16347, the values of the cap rule. The stage now indexes the cores of a
+domain with a shift, which is exact under the cut. The unit testbench case
+``domain_top_range`` gives two cores of one domain these guaranteed parts,
+totals of 65535 and the cap and sustained limit of the trace, and checks the
+budgets in all three rows of the rule.
 
 Property simulation
 -------------------
@@ -417,9 +462,10 @@ The allocator testbench checks the statement and the three stage contracts
 (``a_search_*``, ``a_core_*``, ``a_dom_*``) on the real stages, and that
 every allocation publishes within 2,000 cycles. It fails unless at least 15
 publications have fitting guarantees, 15 are oversubscribed and one core is
-mapped to a missing partition in use. The droop and sequencer testbenches
-pass on seeds 1, 2 and 3. The allocator testbench fails ``a_unmapped_zero``
-on all three seeds on this design (see Known issues). On a copy of the
-allocator that treats a missing partition as not in use it passes on all
-three, with 76 to 93 fitting and 81 to 94 oversubscribed publications and 16
-to 24 cores on missing partitions per seed.
+mapped to a missing partition in use. It counts the publication period
+from the strobe, so a long idle stretch with capping disabled does not count
+against the next allocation. The allocator testbench passes on seeds 1, 2
+and 3, with 74 to 86 fitting and 78 to 90 oversubscribed publications, 15
+to 22 cores on missing partitions and at most 1,030 cycles from strobe to
+publication per seed. The droop and sequencer testbenches were not run
+again for this change.

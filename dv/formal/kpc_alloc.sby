@@ -1,10 +1,13 @@
 [tasks]
+phases
 prove
 cover
 
 [options]
+phases: mode prove
+phases: depth 1
 prove: mode prove
-prove: depth 4
+prove: depth 1
 cover: mode cover
 cover: depth 30
 
@@ -12,7 +15,9 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+phases: read_slang -D KPC_FV_PHASES kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+prove: read_slang -D KPC_FV_PARTITION kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+cover: read_slang kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
 prep -top kpc_alloc_fv
 # Replace the search, core and domain stages by their contracts
 cutpoint -blackbox

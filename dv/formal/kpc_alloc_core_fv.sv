@@ -37,11 +37,11 @@ module kpc_alloc_core_fv
   localparam int unsigned SumW = PwrW + 2;
   localparam int unsigned PartW = (NumPart > 1) ? $clog2(NumPart) : 1;
 
-  logic                    done;
-  pwr_core_t [NumCore-1:0] guar;
-  pwr_core_t [NumCore-1:0] surplus;
-  eng_weight_t             mul_a;
-  pwr_t                    mul_b;
+  logic                      done;
+  pwr_core_t   [NumCore-1:0] guar;
+  pwr_core_t   [NumCore-1:0] surplus;
+  eng_weight_t               mul_a;
+  pwr_t                      mul_b;
 
   kpc_alloc_core #(
       .Cfg(Cfg)

@@ -94,10 +94,10 @@ module kpc_alloc_dom_fv
   logic [PwrW+1:0] dom_bound;
 
   always_comb begin
-    dom_sum = '0;
+    dom_sum  = '0;
     guar_sum = '0;
     for (int unsigned c = 0; c < NumCore; c++) begin
-      dom_sum = dom_sum + (PwrW + 2)'(budget[c]);
+      dom_sum  = dom_sum + (PwrW + 2)'(budget[c]);
       guar_sum = guar_sum + (PwrW + 2)'(guar_i[c]);
     end
     rail = (cap_i > sust_i) ? (PwrW + 2)'(cap_i) : (PwrW + 2)'(sust_i);
@@ -133,13 +133,13 @@ module kpc_alloc_dom_fv
   localparam logic [1:0] StGrant = 2'd2;
   localparam logic [1:0] StDone = 2'd3;
 
-  logic [1:0] state;
-  logic [1:0] core_count;
-  logic [1:0] in_flight;
-  logic [1:0] granted_count;
-  logic       loaded;
-  logic [12:0] level_steps;
-  logic [1:0] written_q;
+  logic [     1:0] state;
+  logic [     1:0] core_count;
+  logic [     1:0] in_flight;
+  logic [     1:0] granted_count;
+  logic            loaded;
+  logic [    12:0] level_steps;
+  logic [     1:0] written_q;
   logic [PwrW+1:0] surplus_sum;
   logic [PwrW+1:0] written_sum;
 
@@ -206,8 +206,7 @@ module kpc_alloc_dom_fv
                 (PwrW + 2)'(u_dut.d2_surplus_sum_q) == surplus_sum && u_dut.dom_idx_q[1] == '0);
       end
       if (u_dut.valid_q[2]) begin
-        i_d3 :
-        assert ((PwrW + 2)'(u_dut.dom_limit) == dom_bound && u_dut.dom_idx_q[2] == '0);
+        i_d3 : assert ((PwrW + 2)'(u_dut.dom_limit) == dom_bound && u_dut.dom_idx_q[2] == '0);
       end
       if (loaded) begin
         i_loaded : assert ((PwrW + 2)'(u_dut.remain_q[0]) == dom_bound);
@@ -215,7 +214,8 @@ module kpc_alloc_dom_fv
       if (state == StGrant || state == StDone) begin
         i_core_count : assert (core_count <= 2'(NumCore) && in_flight <= core_count);
         i_contiguous : assert (!(u_dut.b1_valid_q && u_dut.b3_valid_q) || u_dut.b2_valid_q);
-        i_written : assert (written_q == ((granted_count == 2'd2) ? 2'b11 :
+        i_written :
+        assert (written_q == ((granted_count == 2'd2) ? 2'b11 :
                                           (granted_count == 2'd1) ? 2'b01 : 2'b00));
         i_written_sum : assert (written_sum == dom_bound);
       end

@@ -1,5 +1,20 @@
 // Allocator conservation proof harness
 
+// Split the proof in two tasks. Task phases proves the phase, stage and
+// floor invariants and the core statement, with the partition statement
+// compiled as covers, which a prove task drops. Task prove assumes what task
+// phases proved and proves the partition statement.
+`ifdef KPC_FV_PARTITION
+`define KPC_FV_HEAD_CHECK assume
+`define KPC_FV_TAIL_CHECK assert
+`elsif KPC_FV_PHASES
+`define KPC_FV_HEAD_CHECK assert
+`define KPC_FV_TAIL_CHECK cover
+`else
+`define KPC_FV_HEAD_CHECK assert
+`define KPC_FV_TAIL_CHECK assert
+`endif
+
 module kpc_alloc_fv
   import kpc_pkg::*;
 #(
@@ -113,10 +128,11 @@ module kpc_alloc_fv
     core_avg_q     <= core_avg_i;
   end
 
-  // Record the limit and the cap of the running allocation
+  // Record the limits and the cap of the running allocation
   pwr_t plat_q;
   pwr_t limit_q;
   pwr_t cap_q;
+  pwr_t sust_q;
   logic ran_q;
 
   always_ff @(posedge clk_i) begin
@@ -131,6 +147,7 @@ module kpc_alloc_fv
         ran_q   <= 1'b1;
         limit_q <= (socket_limit_i < plat_q) ? socket_limit_i : plat_q;
         cap_q   <= dom_cap_i;
+        sust_q  <= dom_sust_pwr_i;
       end
     end
   end
@@ -187,58 +204,70 @@ module kpc_alloc_fv
 
   assign claims_fit = claim_sum <= SumW'(limit_q);
 
-  // Sum the published budgets
+  // Sum the published budgets and the domain bound
   logic [   SumW-1:0]           socket_sum;
   logic [NumPart-1:0][SumW-1:0] part_sum;
   logic [   SumW-1:0]           dom_sum;
+  logic [   SumW-1:0]           guar_sum;
+  logic [   SumW-1:0]           rail;
+  logic [   SumW-1:0]           dom_bound;
   logic                         stray;
 
   always_comb begin
-    socket_sum = '0;
+    socket_sum = SumW'(u_dut.unmapped_res_q);
     part_sum   = '0;
     dom_sum    = '0;
+    guar_sum   = '0;
     stray      = 1'b0;
     for (int unsigned p = 0; p < NumPart; p++) begin
       socket_sum = socket_sum + SumW'(part_budget[p]);
     end
     for (int unsigned c = 0; c < NumCore; c++) begin
-      dom_sum = dom_sum + SumW'(core_budget[c]);
+      dom_sum  = dom_sum + SumW'(core_budget[c]);
+      guar_sum = guar_sum + SumW'(u_dut.core_guar[c]);
       if (32'(core_map_i[c]) < NumPart && 4'(core_map_i[c]) < parts_in_use_i) begin
         part_sum[PartW'(core_map_i[c])] = part_sum[PartW'(core_map_i[c])] + SumW'(core_budget[c]);
       end else if (core_budget[c] != '0) begin
         stray = 1'b1;
       end
     end
+    // Bound the domain by max(C, min(Q, max(C, S)))
+    rail = (cap_q > sust_q) ? SumW'(cap_q) : SumW'(sust_q);
+    dom_bound = (guar_sum < rail) ? guar_sum : rail;
+    if (SumW'(cap_q) > dom_bound) begin
+      dom_bound = SumW'(cap_q);
+    end
   end
 
   // Check conservation and the guarantees at every publication
   always_comb begin
     if (rst_ni && done) begin
-      a_done_after_start : assert (ran_q);
-      a_socket_sum : assert (socket_sum <= SumW'(limit_q));
-      a_dom_sum : assert (dom_sum <= SumW'(cap_q));
-      a_unmapped_zero : assert (!stray);
+      a_done_after_start : `KPC_FV_HEAD_CHECK (ran_q);
+      a_socket_sum : `KPC_FV_TAIL_CHECK (socket_sum <= SumW'(limit_q));
+      a_dom_sum : `KPC_FV_HEAD_CHECK (dom_sum <= dom_bound);
+      a_unmapped_zero : `KPC_FV_HEAD_CHECK (!stray);
     end
     if (!rst_ni) begin
-      a_reset_quiet : assert (!busy && !done);
+      a_reset_quiet : `KPC_FV_HEAD_CHECK (!busy && !done);
     end
   end
 
   for (genvar p = 0; p < NumPart; p++) begin : g_part
     always_comb begin
       if (rst_ni && done) begin
-        a_part_sum : assert (part_sum[p] <= SumW'(part_budget[p]));
+        a_part_sum : `KPC_FV_HEAD_CHECK (part_sum[p] <= SumW'(part_budget[p]));
       end
       if (rst_ni && done && claims_fit) begin
-        a_guarantee : assert (part_budget[p] >= claim[p]);
+        a_guarantee : `KPC_FV_TAIL_CHECK (part_budget[p] >= claim[p]);
       end
     end
   end
 
-  // Reach a publication with a capped domain
+  // Reach publications with fitting guarantees, reserved power and a capped domain
   always_comb begin
     if (rst_ni) begin
       c_done : cover (done && part_budget != '0 && claims_fit && claim_sum != '0);
+      c_reserved : cover (done && u_dut.unmapped_res_q != '0 && part_budget != '0);
       c_dom_capped : cover (done && dom_oversub[0] && core_budget != '0);
     end
   end
@@ -247,33 +276,39 @@ module kpc_alloc_fv
   // own harness. Here the stages are black boxes whose outputs are free
   // except for the contract, assumed for what a stage returns and asserted
   // for what it is given.
-  logic                          search_run_q;
-  logic                          core_run_q;
-  logic                          core_quiet_q;
-  logic                          dom_run_q;
+  logic                       search_run_q;
+  logic                       core_run_q;
+  logic                       core_quiet_q;
+  logic                       dom_run_q;
 
-  pwr_t                          eng_budget_prev_q;
-  logic      [        4:0]       eng_shift_prev_q;
-  pwr_t      [NumPart-1:0]       eng_claim_prev_q;
-  logic      [NumPart-1:0][15:0] eng_weight_prev_q;
-  logic      [NumCore-1:0]       member_prev_q;
-  pwr_t      [NumPart-1:0]       budget_prev_q;
-  pwr_t      [NumPart-1:0]       floor_prev_q;
-  pwr_core_t [NumCore-1:0]       guar_prev_q;
-  pwr_core_t [NumCore-1:0]       surplus_prev_q;
-  pwr_t                          dom_cap_prev_q;
+  pwr_t                       eng_budget_prev_q;
+  shift_t                     eng_shift_prev_q;
+  pwr_t         [NumPart-1:0] eng_claim_prev_q;
+  part_weight_t [NumPart-1:0] eng_weight_prev_q;
+  logic                       eng_floor_prev_q;
+  shift_t                     eng_claim_shift_prev_q;
+  logic         [NumCore-1:0] member_prev_q;
+  pwr_t         [NumPart-1:0] budget_prev_q;
+  pwr_t         [NumPart-1:0] floor_prev_q;
+  pwr_core_t    [NumCore-1:0] guar_prev_q;
+  pwr_core_t    [NumCore-1:0] surplus_prev_q;
+  pwr_t                       dom_cap_prev_q;
+  pwr_t                       dom_sust_prev_q;
 
   always_ff @(posedge clk_i) begin
     eng_budget_prev_q <= u_dut.eng_budget_q;
     eng_shift_prev_q <= u_dut.eng_shift_q;
     eng_claim_prev_q <= u_dut.eng_claim_q;
-    eng_weight_prev_q <= u_dut.eng_weight_q;
+    eng_weight_prev_q <= u_dut.part_weight;
+    eng_floor_prev_q <= u_dut.eng_floor_q;
+    eng_claim_shift_prev_q <= u_dut.eng_claim_shift_q;
     member_prev_q <= u_dut.member_q;
     budget_prev_q <= u_dut.budget_q;
     floor_prev_q <= u_dut.floor_q;
     guar_prev_q <= u_dut.core_guar;
     surplus_prev_q <= u_dut.core_surplus;
     dom_cap_prev_q <= u_dut.dom_cap_q[0];
+    dom_sust_prev_q <= u_dut.dom_sust_q[0];
     core_quiet_q      <= rst_ni && (!core_run_q || u_dut.core_done) && !u_dut.start &&
         !u_dut.core_start_q;
     if (!rst_ni || u_dut.start || u_dut.eng_done) begin
@@ -293,39 +328,65 @@ module kpc_alloc_fv
     end
   end
 
+  // Record the streamed search grants and the budget they leave
+  pwr_t [NumPart-1:0] eng_grant_q;
+  logic [NumPart-1:0] eng_granted_q;
+  pwr_t               eng_left_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || u_dut.eng_start_q) begin
+      eng_grant_q   <= '0;
+      eng_granted_q <= '0;
+      eng_left_q    <= u_dut.eng_budget_q;
+    end else if (u_dut.eng_grant_valid) begin
+      eng_grant_q[PartW'(u_dut.eng_grant_idx)]   <= u_dut.eng_grant;
+      eng_granted_q[PartW'(u_dut.eng_grant_idx)] <= 1'b1;
+      eng_left_q                                 <= eng_left_q - u_dut.eng_grant;
+    end
+  end
+
   // Search contract
   logic [SumW-1:0] eng_claim_sum;
   logic [SumW-1:0] eng_grant_sum;
 
   always_comb begin
     eng_claim_sum = '0;
-    eng_grant_sum = SumW'(u_dut.eng_remain);
+    eng_grant_sum = SumW'(eng_left_q);
     for (int unsigned p = 0; p < NumPart; p++) begin
       eng_claim_sum = eng_claim_sum + SumW'(u_dut.eng_claim_q[p]);
-      eng_grant_sum = eng_grant_sum + SumW'(u_dut.eng_grant[p]);
+      eng_grant_sum = eng_grant_sum + SumW'(eng_grant_q[p]);
     end
   end
 
   always_comb begin
     if (rst_ni && !first_q) begin
       if (u_dut.eng_start_q) begin
-        s_start_idle : assert (!search_run_q && !u_dut.start);
+        s_start_idle : `KPC_FV_HEAD_CHECK (!search_run_q && !u_dut.start);
       end
       if (search_run_q) begin
         s_operands_held :
-        assert (u_dut.eng_budget_q == eng_budget_prev_q && u_dut.eng_shift_q == eng_shift_prev_q &&
-                u_dut.eng_claim_q == eng_claim_prev_q && u_dut.eng_weight_q == eng_weight_prev_q);
+        `KPC_FV_HEAD_CHECK (u_dut.eng_budget_q == eng_budget_prev_q && u_dut.eng_shift_q == eng_shift_prev_q &&
+                u_dut.eng_claim_q == eng_claim_prev_q && u_dut.part_weight == eng_weight_prev_q &&
+                u_dut.eng_floor_q == eng_floor_prev_q &&
+                u_dut.eng_claim_shift_q == eng_claim_shift_prev_q);
       end
       if (u_dut.eng_start_q || search_run_q) begin
-        s_shift_range : assert (u_dut.eng_shift_q <= 5'd24);
+        s_shift_range : `KPC_FV_HEAD_CHECK (u_dut.eng_shift_q <= shift_t'(24));
       end
+    end
+    if (rst_ni && u_dut.eng_grant_valid) begin
+      assume (search_run_q);
+      assume (32'(u_dut.eng_grant_idx) < NumPart);
+      assume (!eng_granted_q[PartW'(u_dut.eng_grant_idx)]);
+      assume (u_dut.eng_grant <= eng_left_q);
     end
     if (rst_ni && u_dut.eng_done) begin
       assume (search_run_q);
-      assume (eng_grant_sum == SumW'(u_dut.eng_budget_q));
+      assume (eng_granted_q == '1);
+      assume (u_dut.eng_remain == eng_left_q);
       assume (u_dut.eng_fit == (eng_claim_sum <= SumW'(u_dut.eng_budget_q)));
       if (eng_claim_sum <= SumW'(u_dut.eng_budget_q)) begin
-        assume (u_dut.eng_grant == u_dut.eng_claim_q);
+        assume (eng_grant_q == u_dut.eng_claim_q);
       end
     end
   end
@@ -350,11 +411,11 @@ module kpc_alloc_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       if (u_dut.core_start_q) begin
-        k_start_idle : assert (!core_run_q && !u_dut.start);
+        k_start_idle : `KPC_FV_HEAD_CHECK (!core_run_q && !u_dut.start);
       end
       if (core_run_q) begin
         k_operands_held :
-        assert (core_map_i == core_map_q && u_dut.member_q == member_prev_q &&
+        `KPC_FV_HEAD_CHECK (core_map_i == core_map_q && u_dut.member_q == member_prev_q &&
                 u_dut.budget_q == budget_prev_q && u_dut.floor_q == floor_prev_q);
       end
     end
@@ -372,28 +433,39 @@ module kpc_alloc_fv
 
   // Domain stage contract
   logic [SumW-1:0] dom_out_sum;
+  logic [SumW-1:0] dom_guar_sum;
+  logic [SumW-1:0] dom_rail;
+  logic [SumW-1:0] dom_limit;
 
   always_comb begin
-    dom_out_sum = '0;
+    dom_out_sum  = '0;
+    dom_guar_sum = '0;
     for (int unsigned c = 0; c < NumCore; c++) begin
-      dom_out_sum = dom_out_sum + SumW'(u_dut.dom_budget[c]);
+      dom_out_sum  = dom_out_sum + SumW'(u_dut.dom_budget[c]);
+      dom_guar_sum = dom_guar_sum + SumW'(u_dut.core_guar[c]);
+    end
+    dom_rail = (u_dut.dom_cap_q[0] > u_dut.dom_sust_q[0]) ? SumW'(u_dut.dom_cap_q[0]) :
+        SumW'(u_dut.dom_sust_q[0]);
+    dom_limit = (dom_guar_sum < dom_rail) ? dom_guar_sum : dom_rail;
+    if (SumW'(u_dut.dom_cap_q[0]) > dom_limit) begin
+      dom_limit = SumW'(u_dut.dom_cap_q[0]);
     end
   end
 
   always_comb begin
     if (rst_ni && !first_q) begin
       if (u_dut.core_done) begin
-        d_start_idle : assert (!dom_run_q && !u_dut.start);
+        d_start_idle : `KPC_FV_HEAD_CHECK (!dom_run_q && !u_dut.start);
       end
       if (dom_run_q) begin
         d_operands_held :
-        assert (u_dut.core_guar == guar_prev_q && u_dut.core_surplus == surplus_prev_q &&
-                u_dut.dom_cap_q[0] == dom_cap_prev_q);
+        `KPC_FV_HEAD_CHECK (u_dut.core_guar == guar_prev_q && u_dut.core_surplus == surplus_prev_q &&
+                u_dut.dom_cap_q[0] == dom_cap_prev_q && u_dut.dom_sust_q[0] == dom_sust_prev_q);
       end
     end
     if (rst_ni && u_dut.dom_done) begin
       assume (dom_run_q);
-      assume (dom_out_sum <= SumW'(u_dut.dom_cap_q[0]));
+      assume (dom_out_sum <= dom_limit);
       for (int unsigned c = 0; c < NumCore; c++) begin
         assume (17'(u_dut.dom_budget[c]) <= 17'(u_dut.core_guar[c]) + 17'(u_dut.core_surplus[c]));
       end
@@ -403,28 +475,29 @@ module kpc_alloc_fv
   // Name the allocator phases
   localparam logic [3:0] StIdle = 4'd0;
   localparam logic [3:0] StSetupLimit = 4'd1;
-  localparam logic [3:0] StSetupMin = 4'd2;
-  localparam logic [3:0] StSetupClaim = 4'd3;
-  localparam logic [3:0] StSetupWeight = 4'd4;
-  localparam logic [3:0] StFloor = 4'd5;
-  localparam logic [3:0] StSurplusSetup = 4'd6;
-  localparam logic [3:0] StSurplus = 4'd7;
-  localparam logic [3:0] StStrict = 4'd8;
-  localparam logic [3:0] StSum = 4'd9;
+  localparam logic [3:0] StSetupClaim = 4'd2;
+  localparam logic [3:0] StSetupWeight = 4'd3;
+  localparam logic [3:0] StFloor = 4'd4;
+  localparam logic [3:0] StReserveWait = 4'd5;
+  localparam logic [3:0] StReserve = 4'd6;
+  localparam logic [3:0] StSurplusSetup = 4'd7;
+  localparam logic [3:0] StSurplus = 4'd8;
+  localparam logic [3:0] StStrict = 4'd9;
   localparam logic [3:0] StCore = 4'd10;
   localparam logic [3:0] StDomain = 4'd11;
 
   logic [        3:0] phase;
   logic               published;
+  logic               serial_phase;
   logic [NumCore-1:0] member_ok;
+  logic [NumPart-1:0] reserved;
   logic [   SumW-1:0] floor_sum;
-  logic [   SumW-1:0] surplus_sum;
-  logic [   SumW-1:0] budget_sum;
-  logic [   SumW-1:0] served_sum;
-  logic [NumPart-1:0] served;
+  logic [   SumW-1:0] handed_sum;
+  logic [   SumW-1:0] reserve_sum;
 
   assign phase = 4'(u_dut.state_q);
   assign published = (phase == StIdle) && done;
+  assign serial_phase = (phase == StReserve) || (phase == StStrict);
 
   always_comb begin
     for (int unsigned c = 0; c < NumCore; c++) begin
@@ -433,19 +506,19 @@ module kpc_alloc_fv
     end
   end
 
+  // Count a partition as reserved once its grant has been written, and sum
+  // what the phases after the floor have handed out
   always_comb begin
-    floor_sum   = '0;
-    surplus_sum = '0;
-    budget_sum  = '0;
-    served_sum  = SumW'(u_dut.strict_remain_q);
+    floor_sum   = SumW'(u_dut.floor_remain_q);
+    handed_sum  = SumW'(u_dut.unmapped_res_q);
+    reserve_sum = SumW'(u_dut.unmapped_res_q) + SumW'(u_dut.serial_remain_q);
     for (int unsigned p = 0; p < NumPart; p++) begin
-      served[p] = (2'(u_dut.order_pos_q[p]) < u_dut.strict_step_q) &&
-          !(u_dut.strict_issue_valid_q && u_dut.strict_part_q == PartW'(p));
+      reserved[p] = (32'(u_dut.serial_step_q) > p) &&
+          !(u_dut.serial_valid_q && 32'(u_dut.serial_part_q) == p);
       floor_sum = floor_sum + SumW'(u_dut.floor_q[p]);
-      surplus_sum = surplus_sum + SumW'(u_dut.surplus_q[p]);
-      budget_sum = budget_sum + SumW'(u_dut.budget_q[p]);
-      if (served[p]) begin
-        served_sum = served_sum + SumW'(u_dut.surplus_q[p]);
+      handed_sum = handed_sum + SumW'(u_dut.budget_q[p]) - SumW'(u_dut.floor_q[p]);
+      if (reserved[p]) begin
+        reserve_sum = reserve_sum + SumW'(u_dut.budget_q[p]) - SumW'(u_dut.floor_q[p]);
       end
     end
   end
@@ -454,43 +527,55 @@ module kpc_alloc_fv
   // proved like the assertions above and make the whole set inductive.
   always_comb begin
     if (rst_ni && !first_q) begin
-      i_busy : assert (busy == (phase != StIdle));
-      i_phase_range : assert (phase <= StDomain);
+      i_busy : `KPC_FV_HEAD_CHECK (busy == (phase != StIdle));
+      i_phase_range : `KPC_FV_HEAD_CHECK (phase <= StDomain);
+      i_shift : `KPC_FV_HEAD_CHECK (u_dut.eng_shift_q <= shift_t'(24));
       if (done) begin
-        i_done_idle : assert (phase == StIdle && ran_q);
+        i_done_idle : `KPC_FV_HEAD_CHECK (phase == StIdle && ran_q);
       end
       if (search_run_q) begin
-        i_search_phase : assert (phase == StFloor || phase == StSurplus);
+        i_search_phase : `KPC_FV_HEAD_CHECK (phase == StFloor || phase == StSurplus);
       end
       if (u_dut.eng_start_q) begin
-        i_search_start : assert (phase == StFloor || phase == StSurplus);
+        i_search_start : `KPC_FV_HEAD_CHECK (phase == StFloor || phase == StSurplus);
       end
       if (phase == StFloor || phase == StSurplus) begin
-        i_search_running : assert (search_run_q || u_dut.eng_start_q);
+        i_search_running : `KPC_FV_HEAD_CHECK (search_run_q || u_dut.eng_start_q);
+      end
+      if (search_run_q) begin
+        i_search_left : `KPC_FV_HEAD_CHECK (eng_grant_sum == SumW'(u_dut.eng_budget_q));
       end
       if (core_run_q) begin
-        i_core_phase : assert (phase == StCore);
+        i_core_phase : `KPC_FV_HEAD_CHECK (phase == StCore);
       end
       if (u_dut.core_start_q) begin
-        i_core_start : assert (phase == StCore);
+        i_core_start : `KPC_FV_HEAD_CHECK (phase == StCore);
       end
       if (phase == StCore) begin
-        i_core_running : assert (core_run_q || u_dut.core_start_q);
+        i_core_running : `KPC_FV_HEAD_CHECK (core_run_q || u_dut.core_start_q);
       end
       if (dom_run_q) begin
-        i_dom_phase : assert (phase == StDomain);
+        i_dom_phase : `KPC_FV_HEAD_CHECK (phase == StDomain);
       end
       if (phase == StDomain) begin
-        i_dom_running : assert (dom_run_q);
+        i_dom_running : `KPC_FV_HEAD_CHECK (dom_run_q);
       end
       if (phase != StIdle && phase != StSetupLimit) begin
-        i_ran : assert (ran_q);
-        i_member : assert (&member_ok);
+        i_ran : `KPC_FV_HEAD_CHECK (ran_q);
+        i_member : `KPC_FV_HEAD_CHECK (&member_ok);
       end
-      i_start : assert (start_q == (phase == StSetupLimit));
-      i_plat : assert (plat_q == u_dut.plat_limit_q);
+      i_start : `KPC_FV_HEAD_CHECK (start_q == (phase == StSetupLimit));
+      i_plat : `KPC_FV_HEAD_CHECK (plat_q == u_dut.plat_limit_q);
       if (ran_q) begin
-        i_limit : assert (limit_q == u_dut.limit_q && cap_q == u_dut.dom_cap_q[0]);
+        i_limit :
+        `KPC_FV_HEAD_CHECK (limit_q == u_dut.limit_q && cap_q == u_dut.dom_cap_q[0] &&
+                sust_q == u_dut.dom_sust_q[0]);
+      end
+      if (phase == StSurplus) begin
+        i_surplus_policy : `KPC_FV_HEAD_CHECK (policy_i != PolicyStrict);
+      end
+      if (phase == StStrict) begin
+        i_strict_policy : `KPC_FV_HEAD_CHECK (policy_i == PolicyStrict);
       end
     end
   end
@@ -499,25 +584,28 @@ module kpc_alloc_fv
   for (genvar p = 0; p < NumPart; p++) begin : g_claim
     always_comb begin
       if (rst_ni && !first_q) begin
-        if (phase >= StSetupMin || published) begin
-          i_demand : assert (u_dut.demand_q[p] == demand[p]);
-        end
         if (phase >= StSetupClaim || published) begin
-          i_dmin :
-          assert (u_dut.dmin_g_q[p] == ((demand[p] < part_i[p].guarantee) ? demand[p] :
-                                        part_i[p].guarantee));
+          i_demand : `KPC_FV_HEAD_CHECK (u_dut.demand_q[p] == demand[p]);
         end
-        if (phase >= StSetupWeight || published) begin
-          i_floor_claim : assert (u_dut.floor_claim_q[p] == claim[p]);
+        if (phase == StSetupWeight || phase == StFloor || phase == StReserveWait) begin
+          i_floor_claim : `KPC_FV_HEAD_CHECK (u_dut.eng_claim_q[p] == claim[p]);
         end
-        if (phase >= StSurplusSetup || published) begin
+        if (phase >= StReserveWait || published) begin
           if (claims_fit) begin
-            i_floor_fit : assert (u_dut.floor_q[p] == claim[p]);
+            i_floor_fit : `KPC_FV_HEAD_CHECK (u_dut.floor_q[p] == claim[p]);
           end
         end
-        if (phase >= StCore || published) begin
-          i_budget_parts :
-          assert (SumW'(u_dut.budget_q[p]) == SumW'(u_dut.floor_q[p]) + SumW'(u_dut.surplus_q[p]));
+        if (phase == StFloor && search_run_q && eng_granted_q[p]) begin
+          i_floor_granted : `KPC_FV_HEAD_CHECK (u_dut.floor_q[p] == eng_grant_q[p]);
+        end
+        if (!eng_granted_q[p]) begin
+          i_eng_ungranted : `KPC_FV_HEAD_CHECK (eng_grant_q[p] == '0);
+        end
+        if (phase == StReserve && reserved[p]) begin
+          i_reserved_floor : `KPC_FV_HEAD_CHECK (u_dut.budget_q[p] >= u_dut.floor_q[p]);
+        end
+        if (phase >= StSurplusSetup || published) begin
+          i_above_floor : `KPC_FV_TAIL_CHECK (u_dut.budget_q[p] >= u_dut.floor_q[p]);
         end
       end
     end
@@ -527,41 +615,42 @@ module kpc_alloc_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       if (phase == StFloor) begin
-        i_floor_operands :
-        assert (u_dut.eng_budget_q == u_dut.limit_q && u_dut.eng_claim_q == u_dut.floor_claim_q);
+        i_floor_operands : `KPC_FV_HEAD_CHECK (u_dut.eng_budget_q == u_dut.limit_q && u_dut.eng_floor_q);
+      end
+      if (!serial_phase) begin
+        i_serial_quiet : `KPC_FV_HEAD_CHECK (!u_dut.serial_valid_q);
+      end
+      if (serial_phase) begin
+        i_serial_step : `KPC_FV_HEAD_CHECK (32'(u_dut.serial_step_q) <= NumPart);
+      end
+      if (phase == StReserve && u_dut.serial_valid_q) begin
+        i_reserve_order : `KPC_FV_HEAD_CHECK (u_dut.serial_step_q == 2'(u_dut.serial_part_q) + 2'd1);
+      end
+      if (phase >= StReserveWait || published) begin
+        i_floor_sum : `KPC_FV_HEAD_CHECK (floor_sum == SumW'(u_dut.limit_q));
+      end
+      if (phase == StReserve) begin
+        i_reserve_sum : `KPC_FV_HEAD_CHECK (reserve_sum == SumW'(u_dut.floor_remain_q));
+      end
+      if (phase == StSurplusSetup || phase == StStrict ||
+          (phase == StSurplus && u_dut.eng_start_q)) begin
+        i_serial_sum :
+        `KPC_FV_TAIL_CHECK (handed_sum + SumW'(u_dut.serial_remain_q) == SumW'(u_dut.floor_remain_q));
       end
       if (phase == StSurplus) begin
-        i_surplus_budget : assert (u_dut.eng_budget_q == u_dut.floor_remain_q);
+        i_surplus_budget : `KPC_FV_TAIL_CHECK (u_dut.eng_budget_q == u_dut.serial_remain_q);
       end
-      if (phase != StStrict) begin
-        i_strict_quiet : assert (!u_dut.strict_issue_valid_q);
-      end
-      if (phase == StStrict) begin
-        i_strict_step : assert (u_dut.strict_step_q <= 2'(NumPart));
-        i_strict_order : assert (u_dut.order_pos_q[0] != u_dut.order_pos_q[1]);
-        i_strict_sum : assert (served_sum == SumW'(u_dut.floor_remain_q));
-      end
-      if (u_dut.strict_issue_valid_q) begin
-        i_strict_issue :
-        assert (u_dut.strict_step_q != '0 &&
-                2'(u_dut.order_pos_q[u_dut.strict_part_q]) == u_dut.strict_step_q - 2'd1);
-      end
-      if (phase >= StSurplusSetup && phase <= StSum) begin
-        i_floor_sum : assert (floor_sum + SumW'(u_dut.floor_remain_q) == SumW'(u_dut.limit_q));
-      end
-      if (phase == StSum) begin
-        i_surplus_sum : assert (surplus_sum <= SumW'(u_dut.floor_remain_q));
+      if (phase == StSurplus && !u_dut.eng_start_q) begin
+        i_surplus_sum : `KPC_FV_TAIL_CHECK (handed_sum + SumW'(eng_left_q) == SumW'(u_dut.floor_remain_q));
       end
       if (phase >= StCore || published) begin
-        i_budget_sum : assert (budget_sum <= SumW'(u_dut.limit_q));
-        i_floor_kept : assert (floor_sum + SumW'(u_dut.floor_remain_q) == SumW'(u_dut.limit_q));
-        i_surplus_kept : assert (surplus_sum <= SumW'(u_dut.floor_remain_q));
+        i_budget_sum : `KPC_FV_TAIL_CHECK (handed_sum <= SumW'(u_dut.floor_remain_q));
       end
       if (phase == StDomain || published) begin
-        i_core_ok : assert (!core_stray);
+        i_core_ok : `KPC_FV_HEAD_CHECK (!core_stray);
       end
       if (published) begin
-        i_published : assert (part_budget == u_dut.budget_q);
+        i_published : `KPC_FV_HEAD_CHECK (part_budget == u_dut.budget_q);
       end
     end
   end
@@ -569,7 +658,7 @@ module kpc_alloc_fv
   for (genvar p = 0; p < NumPart; p++) begin : g_core_ok
     always_comb begin
       if (rst_ni && !first_q && (phase == StDomain || published)) begin
-        i_core_total : assert (core_total[p] <= SumW'(u_dut.budget_q[p]));
+        i_core_total : `KPC_FV_HEAD_CHECK (core_total[p] <= SumW'(u_dut.budget_q[p]));
       end
     end
   end

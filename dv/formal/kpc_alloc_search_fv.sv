@@ -5,17 +5,17 @@ module kpc_alloc_search_fv
 #(
     parameter int unsigned NumPart = 2
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           clear_i,
-    input logic                           start_i,
-    input pwr_t                           budget_i,
-    input shift_t                         shift_i,
-    input pwr_t         [NumPart-1:0]     claim_i,
-    input part_weight_t [NumPart-1:0]     weight_i,
-    input logic                           floor_i,
-    input shift_t                         claim_shift_i,
-    input mul_prod_t                      mul_p_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       clear_i,
+    input logic                       start_i,
+    input pwr_t                       budget_i,
+    input shift_t                     shift_i,
+    input pwr_t         [NumPart-1:0] claim_i,
+    input part_weight_t [NumPart-1:0] weight_i,
+    input logic                       floor_i,
+    input shift_t                     claim_shift_i,
+    input mul_prod_t                  mul_p_i
 );
 
   localparam kpc_cfg_t Cfg = '{

@@ -13,6 +13,7 @@ out=$(cd "$out" && pwd)
 runs=(
   "kpc_dvfs_seq prove2"
   "kpc_alloc prove"
+  "kpc_alloc phases"
   "kpc_dvfs_seq prove"
   "kpc_alloc_core prove"
   "kpc_alloc_dom prove"

@@ -272,8 +272,9 @@ module tb_kpc_alloc_sva;
   ));
 
   a_dom_cap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.dom_done |-> dom_out_sum <= bound(dom_guar_sum, u_dut.dom_cap_q[0], u_dut.dom_sust_q[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.dom_done |-> dom_out_sum <= bound(
+      dom_guar_sum, u_dut.dom_cap_q[0], u_dut.dom_sust_q[0]
+  ));
 
   a_dom_core_total :
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.dom_done |-> &dom_core_ok);
