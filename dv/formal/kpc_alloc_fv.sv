@@ -5,14 +5,14 @@
 // compiled as covers, which a prove task drops. Task prove assumes what task
 // phases proved and proves the partition statement.
 `ifdef KPC_FV_PARTITION
-`define KPC_FV_HEAD_CHECK assume
-`define KPC_FV_TAIL_CHECK assert
+`define KPC_FV_HEAD_CHECK(name, expr) name : assume (expr)
+`define KPC_FV_TAIL_CHECK(name, expr) name : assert (expr)
 `elsif KPC_FV_PHASES
-`define KPC_FV_HEAD_CHECK assert
-`define KPC_FV_TAIL_CHECK cover
+`define KPC_FV_HEAD_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_TAIL_CHECK(name, expr) name : cover (expr)
 `else
-`define KPC_FV_HEAD_CHECK assert
-`define KPC_FV_TAIL_CHECK assert
+`define KPC_FV_HEAD_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_TAIL_CHECK(name, expr) name : assert (expr)
 `endif
 
 module kpc_alloc_fv
@@ -242,23 +242,23 @@ module kpc_alloc_fv
   // Check conservation and the guarantees at every publication
   always_comb begin
     if (rst_ni && done) begin
-      a_done_after_start : `KPC_FV_HEAD_CHECK (ran_q);
-      a_socket_sum : `KPC_FV_TAIL_CHECK (socket_sum <= SumW'(limit_q));
-      a_dom_sum : `KPC_FV_HEAD_CHECK (dom_sum <= dom_bound);
-      a_unmapped_zero : `KPC_FV_HEAD_CHECK (!stray);
+      `KPC_FV_HEAD_CHECK(a_done_after_start, ran_q);
+      `KPC_FV_TAIL_CHECK(a_socket_sum, socket_sum <= SumW'(limit_q));
+      `KPC_FV_HEAD_CHECK(a_dom_sum, dom_sum <= dom_bound);
+      `KPC_FV_HEAD_CHECK(a_unmapped_zero, !stray);
     end
     if (!rst_ni) begin
-      a_reset_quiet : `KPC_FV_HEAD_CHECK (!busy && !done);
+      `KPC_FV_HEAD_CHECK(a_reset_quiet, !busy && !done);
     end
   end
 
   for (genvar p = 0; p < NumPart; p++) begin : g_part
     always_comb begin
       if (rst_ni && done) begin
-        a_part_sum : `KPC_FV_HEAD_CHECK (part_sum[p] <= SumW'(part_budget[p]));
+        `KPC_FV_HEAD_CHECK(a_part_sum, part_sum[p] <= SumW'(part_budget[p]));
       end
       if (rst_ni && done && claims_fit) begin
-        a_guarantee : `KPC_FV_TAIL_CHECK (part_budget[p] >= claim[p]);
+        `KPC_FV_TAIL_CHECK(a_guarantee, part_budget[p] >= claim[p]);
       end
     end
   end
@@ -361,17 +361,17 @@ module kpc_alloc_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       if (u_dut.eng_start_q) begin
-        s_start_idle : `KPC_FV_HEAD_CHECK (!search_run_q && !u_dut.start);
+        `KPC_FV_HEAD_CHECK(s_start_idle, !search_run_q && !u_dut.start);
       end
       if (search_run_q) begin
-        s_operands_held :
-        `KPC_FV_HEAD_CHECK (u_dut.eng_budget_q == eng_budget_prev_q && u_dut.eng_shift_q == eng_shift_prev_q &&
+        `KPC_FV_HEAD_CHECK(s_operands_held,
+                           u_dut.eng_budget_q == eng_budget_prev_q && u_dut.eng_shift_q == eng_shift_prev_q &&
                 u_dut.eng_claim_q == eng_claim_prev_q && u_dut.part_weight == eng_weight_prev_q &&
                 u_dut.eng_floor_q == eng_floor_prev_q &&
                 u_dut.eng_claim_shift_q == eng_claim_shift_prev_q);
       end
       if (u_dut.eng_start_q || search_run_q) begin
-        s_shift_range : `KPC_FV_HEAD_CHECK (u_dut.eng_shift_q <= shift_t'(24));
+        `KPC_FV_HEAD_CHECK(s_shift_range, u_dut.eng_shift_q <= shift_t'(24));
       end
     end
     if (rst_ni && u_dut.eng_grant_valid) begin
@@ -411,11 +411,11 @@ module kpc_alloc_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       if (u_dut.core_start_q) begin
-        k_start_idle : `KPC_FV_HEAD_CHECK (!core_run_q && !u_dut.start);
+        `KPC_FV_HEAD_CHECK(k_start_idle, !core_run_q && !u_dut.start);
       end
       if (core_run_q) begin
-        k_operands_held :
-        `KPC_FV_HEAD_CHECK (core_map_i == core_map_q && u_dut.member_q == member_prev_q &&
+        `KPC_FV_HEAD_CHECK(k_operands_held,
+                           core_map_i == core_map_q && u_dut.member_q == member_prev_q &&
                 u_dut.budget_q == budget_prev_q && u_dut.floor_q == floor_prev_q);
       end
     end
@@ -455,11 +455,11 @@ module kpc_alloc_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       if (u_dut.core_done) begin
-        d_start_idle : `KPC_FV_HEAD_CHECK (!dom_run_q && !u_dut.start);
+        `KPC_FV_HEAD_CHECK(d_start_idle, !dom_run_q && !u_dut.start);
       end
       if (dom_run_q) begin
-        d_operands_held :
-        `KPC_FV_HEAD_CHECK (u_dut.core_guar == guar_prev_q && u_dut.core_surplus == surplus_prev_q &&
+        `KPC_FV_HEAD_CHECK(d_operands_held,
+                           u_dut.core_guar == guar_prev_q && u_dut.core_surplus == surplus_prev_q &&
                 u_dut.dom_cap_q[0] == dom_cap_prev_q && u_dut.dom_sust_q[0] == dom_sust_prev_q);
       end
     end
@@ -527,55 +527,55 @@ module kpc_alloc_fv
   // proved like the assertions above and make the whole set inductive.
   always_comb begin
     if (rst_ni && !first_q) begin
-      i_busy : `KPC_FV_HEAD_CHECK (busy == (phase != StIdle));
-      i_phase_range : `KPC_FV_HEAD_CHECK (phase <= StDomain);
-      i_shift : `KPC_FV_HEAD_CHECK (u_dut.eng_shift_q <= shift_t'(24));
+      `KPC_FV_HEAD_CHECK(i_busy, busy == (phase != StIdle));
+      `KPC_FV_HEAD_CHECK(i_phase_range, phase <= StDomain);
+      `KPC_FV_HEAD_CHECK(i_shift, u_dut.eng_shift_q <= shift_t'(24));
       if (done) begin
-        i_done_idle : `KPC_FV_HEAD_CHECK (phase == StIdle && ran_q);
+        `KPC_FV_HEAD_CHECK(i_done_idle, phase == StIdle && ran_q);
       end
       if (search_run_q) begin
-        i_search_phase : `KPC_FV_HEAD_CHECK (phase == StFloor || phase == StSurplus);
+        `KPC_FV_HEAD_CHECK(i_search_phase, phase == StFloor || phase == StSurplus);
       end
       if (u_dut.eng_start_q) begin
-        i_search_start : `KPC_FV_HEAD_CHECK (phase == StFloor || phase == StSurplus);
+        `KPC_FV_HEAD_CHECK(i_search_start, phase == StFloor || phase == StSurplus);
       end
       if (phase == StFloor || phase == StSurplus) begin
-        i_search_running : `KPC_FV_HEAD_CHECK (search_run_q || u_dut.eng_start_q);
+        `KPC_FV_HEAD_CHECK(i_search_running, search_run_q || u_dut.eng_start_q);
       end
       if (search_run_q) begin
-        i_search_left : `KPC_FV_HEAD_CHECK (eng_grant_sum == SumW'(u_dut.eng_budget_q));
+        `KPC_FV_HEAD_CHECK(i_search_left, eng_grant_sum == SumW'(u_dut.eng_budget_q));
       end
       if (core_run_q) begin
-        i_core_phase : `KPC_FV_HEAD_CHECK (phase == StCore);
+        `KPC_FV_HEAD_CHECK(i_core_phase, phase == StCore);
       end
       if (u_dut.core_start_q) begin
-        i_core_start : `KPC_FV_HEAD_CHECK (phase == StCore);
+        `KPC_FV_HEAD_CHECK(i_core_start, phase == StCore);
       end
       if (phase == StCore) begin
-        i_core_running : `KPC_FV_HEAD_CHECK (core_run_q || u_dut.core_start_q);
+        `KPC_FV_HEAD_CHECK(i_core_running, core_run_q || u_dut.core_start_q);
       end
       if (dom_run_q) begin
-        i_dom_phase : `KPC_FV_HEAD_CHECK (phase == StDomain);
+        `KPC_FV_HEAD_CHECK(i_dom_phase, phase == StDomain);
       end
       if (phase == StDomain) begin
-        i_dom_running : `KPC_FV_HEAD_CHECK (dom_run_q);
+        `KPC_FV_HEAD_CHECK(i_dom_running, dom_run_q);
       end
       if (phase != StIdle && phase != StSetupLimit) begin
-        i_ran : `KPC_FV_HEAD_CHECK (ran_q);
-        i_member : `KPC_FV_HEAD_CHECK (&member_ok);
+        `KPC_FV_HEAD_CHECK(i_ran, ran_q);
+        `KPC_FV_HEAD_CHECK(i_member, &member_ok);
       end
-      i_start : `KPC_FV_HEAD_CHECK (start_q == (phase == StSetupLimit));
-      i_plat : `KPC_FV_HEAD_CHECK (plat_q == u_dut.plat_limit_q);
+      `KPC_FV_HEAD_CHECK(i_start, start_q == (phase == StSetupLimit));
+      `KPC_FV_HEAD_CHECK(i_plat, plat_q == u_dut.plat_limit_q);
       if (ran_q) begin
-        i_limit :
-        `KPC_FV_HEAD_CHECK (limit_q == u_dut.limit_q && cap_q == u_dut.dom_cap_q[0] &&
+        `KPC_FV_HEAD_CHECK(i_limit,
+                           limit_q == u_dut.limit_q && cap_q == u_dut.dom_cap_q[0] &&
                 sust_q == u_dut.dom_sust_q[0]);
       end
       if (phase == StSurplus) begin
-        i_surplus_policy : `KPC_FV_HEAD_CHECK (policy_i != PolicyStrict);
+        `KPC_FV_HEAD_CHECK(i_surplus_policy, policy_i != PolicyStrict);
       end
       if (phase == StStrict) begin
-        i_strict_policy : `KPC_FV_HEAD_CHECK (policy_i == PolicyStrict);
+        `KPC_FV_HEAD_CHECK(i_strict_policy, policy_i == PolicyStrict);
       end
     end
   end
@@ -585,27 +585,27 @@ module kpc_alloc_fv
     always_comb begin
       if (rst_ni && !first_q) begin
         if (phase >= StSetupClaim || published) begin
-          i_demand : `KPC_FV_HEAD_CHECK (u_dut.demand_q[p] == demand[p]);
+          `KPC_FV_HEAD_CHECK(i_demand, u_dut.demand_q[p] == demand[p]);
         end
         if (phase == StSetupWeight || phase == StFloor || phase == StReserveWait) begin
-          i_floor_claim : `KPC_FV_HEAD_CHECK (u_dut.eng_claim_q[p] == claim[p]);
+          `KPC_FV_HEAD_CHECK(i_floor_claim, u_dut.eng_claim_q[p] == claim[p]);
         end
         if (phase >= StReserveWait || published) begin
           if (claims_fit) begin
-            i_floor_fit : `KPC_FV_HEAD_CHECK (u_dut.floor_q[p] == claim[p]);
+            `KPC_FV_HEAD_CHECK(i_floor_fit, u_dut.floor_q[p] == claim[p]);
           end
         end
         if (phase == StFloor && search_run_q && eng_granted_q[p]) begin
-          i_floor_granted : `KPC_FV_HEAD_CHECK (u_dut.floor_q[p] == eng_grant_q[p]);
+          `KPC_FV_HEAD_CHECK(i_floor_granted, u_dut.floor_q[p] == eng_grant_q[p]);
         end
         if (!eng_granted_q[p]) begin
-          i_eng_ungranted : `KPC_FV_HEAD_CHECK (eng_grant_q[p] == '0);
+          `KPC_FV_HEAD_CHECK(i_eng_ungranted, eng_grant_q[p] == '0);
         end
         if (phase == StReserve && reserved[p]) begin
-          i_reserved_floor : `KPC_FV_HEAD_CHECK (u_dut.budget_q[p] >= u_dut.floor_q[p]);
+          `KPC_FV_HEAD_CHECK(i_reserved_floor, u_dut.budget_q[p] >= u_dut.floor_q[p]);
         end
         if (phase >= StSurplusSetup || published) begin
-          i_above_floor : `KPC_FV_TAIL_CHECK (u_dut.budget_q[p] >= u_dut.floor_q[p]);
+          `KPC_FV_TAIL_CHECK(i_above_floor, u_dut.budget_q[p] >= u_dut.floor_q[p]);
         end
       end
     end
@@ -615,42 +615,44 @@ module kpc_alloc_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       if (phase == StFloor) begin
-        i_floor_operands : `KPC_FV_HEAD_CHECK (u_dut.eng_budget_q == u_dut.limit_q && u_dut.eng_floor_q);
+        `KPC_FV_HEAD_CHECK(i_floor_operands,
+                           u_dut.eng_budget_q == u_dut.limit_q && u_dut.eng_floor_q);
       end
       if (!serial_phase) begin
-        i_serial_quiet : `KPC_FV_HEAD_CHECK (!u_dut.serial_valid_q);
+        `KPC_FV_HEAD_CHECK(i_serial_quiet, !u_dut.serial_valid_q);
       end
       if (serial_phase) begin
-        i_serial_step : `KPC_FV_HEAD_CHECK (32'(u_dut.serial_step_q) <= NumPart);
+        `KPC_FV_HEAD_CHECK(i_serial_step, 32'(u_dut.serial_step_q) <= NumPart);
       end
       if (phase == StReserve && u_dut.serial_valid_q) begin
-        i_reserve_order : `KPC_FV_HEAD_CHECK (u_dut.serial_step_q == 2'(u_dut.serial_part_q) + 2'd1);
+        `KPC_FV_HEAD_CHECK(i_reserve_order, u_dut.serial_step_q == 2'(u_dut.serial_part_q) + 2'd1);
       end
       if (phase >= StReserveWait || published) begin
-        i_floor_sum : `KPC_FV_HEAD_CHECK (floor_sum == SumW'(u_dut.limit_q));
+        `KPC_FV_HEAD_CHECK(i_floor_sum, floor_sum == SumW'(u_dut.limit_q));
       end
       if (phase == StReserve) begin
-        i_reserve_sum : `KPC_FV_HEAD_CHECK (reserve_sum == SumW'(u_dut.floor_remain_q));
+        `KPC_FV_HEAD_CHECK(i_reserve_sum, reserve_sum == SumW'(u_dut.floor_remain_q));
       end
       if (phase == StSurplusSetup || phase == StStrict ||
           (phase == StSurplus && u_dut.eng_start_q)) begin
-        i_serial_sum :
-        `KPC_FV_TAIL_CHECK (handed_sum + SumW'(u_dut.serial_remain_q) == SumW'(u_dut.floor_remain_q));
+        `KPC_FV_TAIL_CHECK(
+            i_serial_sum, handed_sum + SumW'(u_dut.serial_remain_q) == SumW'(u_dut.floor_remain_q));
       end
       if (phase == StSurplus) begin
-        i_surplus_budget : `KPC_FV_TAIL_CHECK (u_dut.eng_budget_q == u_dut.serial_remain_q);
+        `KPC_FV_TAIL_CHECK(i_surplus_budget, u_dut.eng_budget_q == u_dut.serial_remain_q);
       end
       if (phase == StSurplus && !u_dut.eng_start_q) begin
-        i_surplus_sum : `KPC_FV_TAIL_CHECK (handed_sum + SumW'(eng_left_q) == SumW'(u_dut.floor_remain_q));
+        `KPC_FV_TAIL_CHECK(i_surplus_sum,
+                           handed_sum + SumW'(eng_left_q) == SumW'(u_dut.floor_remain_q));
       end
       if (phase >= StCore || published) begin
-        i_budget_sum : `KPC_FV_TAIL_CHECK (handed_sum <= SumW'(u_dut.floor_remain_q));
+        `KPC_FV_TAIL_CHECK(i_budget_sum, handed_sum <= SumW'(u_dut.floor_remain_q));
       end
       if (phase == StDomain || published) begin
-        i_core_ok : `KPC_FV_HEAD_CHECK (!core_stray);
+        `KPC_FV_HEAD_CHECK(i_core_ok, !core_stray);
       end
       if (published) begin
-        i_published : `KPC_FV_HEAD_CHECK (part_budget == u_dut.budget_q);
+        `KPC_FV_HEAD_CHECK(i_published, part_budget == u_dut.budget_q);
       end
     end
   end
@@ -658,7 +660,7 @@ module kpc_alloc_fv
   for (genvar p = 0; p < NumPart; p++) begin : g_core_ok
     always_comb begin
       if (rst_ni && !first_q && (phase == StDomain || published)) begin
-        i_core_total : `KPC_FV_HEAD_CHECK (core_total[p] <= SumW'(u_dut.budget_q[p]));
+        `KPC_FV_HEAD_CHECK(i_core_total, core_total[p] <= SumW'(u_dut.budget_q[p]));
       end
     end
   end
