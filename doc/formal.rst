@@ -42,8 +42,9 @@ Results
 
 The run times below were measured on the shared 8-core build machine with
 other jobs running. The allocator rows give the CPU time and, in brackets,
-the wall time of one ``FORMAL_JOBS=2`` run under a load of about 40, so each
-task had about a quarter of a core.
+the wall time of one ``FORMAL_JOBS=3`` run under a load of about 10, with
+``FORMAL_TIMEOUT`` raised to 1,500 s. The whole run took 4.5 minutes and 9.2
+CPU minutes.
 
 .. list-table::
    :header-rows: 1
@@ -84,42 +85,55 @@ task had about a quarter of a core.
      - 1 domain of 4 cores
      - 1 s
      - every cover reached by step 8
-   * - ``kpc_alloc`` ``prove``
+   * - ``kpc_alloc`` ``phases``
      - smtbmc, yices
      - 2 partitions by 2 cores, 1 domain, stages as contracts
-     - 3 s CPU (6 s); 42 s CPU with the map fix
-     - fails ``i_member`` at step 3 (see Known issues); proved
-       (k-induction, k = 4) on a copy of the allocator that treats a missing
-       partition as not in use
+     - 55 s CPU (75 s)
+     - proved (k-induction, k = 1)
+   * - ``kpc_alloc`` ``serial``
+     - smtbmc, yices
+     - as ``phases``, with its checks assumed
+     - 118 s CPU (154 s)
+     - proved (k-induction, k = 1)
+   * - ``kpc_alloc`` ``surplus``
+     - smtbmc, yices
+     - as ``phases``, with the checks of ``phases`` and ``serial`` assumed
+     - 108 s CPU (143 s)
+     - proved (k-induction, k = 1)
+   * - ``kpc_alloc`` ``prove``
+     - smtbmc, yices
+     - as ``phases``, with the checks of the three tasks above assumed
+     - 17 s CPU (23 s)
+     - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``cover``
      - smtbmc, yices
-     - as ``prove``
-     - 5 s CPU (19 s)
-     - every cover reached by step 15
+     - as ``phases``
+     - 13 s CPU (18 s)
+     - every cover reached by step 22
    * - ``kpc_alloc_search`` ``prove``
      - smtbmc, bitwuzla
      - 2 partitions
-     - 5 s CPU (22 s)
+     - 7 s CPU (9 s)
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_search`` ``cover``
      - smtbmc, bitwuzla
      - 2 partitions
-     - 3 s CPU (13 s)
+     - 3 s CPU (6 s)
      - every cover reached by step 16
    * - ``kpc_alloc_core`` ``prove``
      - smtbmc, bitwuzla
      - 2 partitions by 2 cores
-     - 10 s CPU (51 s)
+     - 8 s CPU (12 s)
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``prove``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 79 s CPU (268 s)
-     - proved (k-induction, k = 30)
+     - 9 s CPU (12 s)
+     - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``cover``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 10 s CPU (23 s)
+     - 11 s CPU (12 s)
      - every cover reached by step 22
 
 Sequencer ordering
@@ -352,16 +366,18 @@ budget plus that remainder by L, and keep every budget at or above its
 floor. From the core phase on the budgets plus R_u stay within L, and the
 core stage's result stays within the budgets through the domain stage.
 
-The allocator proof runs as two tasks with the same harness. Task ``phases``
-proves the phase, stage and floor invariants, the reservation sum and the
-statement on the core budgets (``a_part_sum``, ``a_unmapped_zero``,
-``a_dom_sum``). Task ``prove`` takes those as proved, through a define that
-turns them into assumptions, and proves the surplus and strict sums,
-``a_socket_sum`` and ``a_guarantee``. A property that one task proves for
-every reachable state may be assumed by another, and ``phases`` assumes
-nothing that ``prove`` proves. Each task is 1-inductive. The split halves the
-size of each induction step, which keeps each task within the CPU budget of
-the CI runners.
+The allocator proof runs as four tasks with the same harness, each proving
+one group of checks and assuming the groups proved before it through a
+define. Task ``phases`` proves the phase, stage, floor and reservation
+invariants and the statement on the core budgets (``a_part_sum``,
+``a_unmapped_zero``, ``a_dom_sum``). Task ``serial`` proves the sums of the
+strict phase and of the step into the surplus phase, and task ``surplus`` the
+sums of the surplus phase. Task ``prove`` proves ``a_socket_sum`` and
+``a_guarantee`` with the sums after the partition phases. A property that one
+task proves for every reachable state may be assumed by another, and no task
+assumes a group that a later one proves. Each task is 1-inductive, so each
+runs at depth 1. One task for the surplus sums and the statement together
+needed more than 11 CPU minutes, and the split brings each task below 2.
 
 ``kpc_alloc_search_fv`` runs the search alone with free operands and a free
 product that hold from start to done. Its invariants pin the four-stage
@@ -467,5 +483,5 @@ from the strobe, so a long idle stretch with capping disabled does not count
 against the next allocation. The allocator testbench passes on seeds 1, 2
 and 3, with 74 to 86 fitting and 78 to 90 oversubscribed publications, 15
 to 22 cores on missing partitions and at most 1,030 cycles from strobe to
-publication per seed. The droop and sequencer testbenches were not run
-again for this change.
+publication per seed. The droop and sequencer testbenches pass on seeds 1,
+2 and 3.

@@ -1,11 +1,17 @@
 [tasks]
 phases
+serial
+surplus
 prove
 cover
 
 [options]
 phases: mode prove
 phases: depth 1
+serial: mode prove
+serial: depth 1
+surplus: mode prove
+surplus: depth 1
 prove: mode prove
 prove: depth 1
 cover: mode cover
@@ -16,6 +22,8 @@ smtbmc yices
 
 [script]
 phases: read_slang -D KPC_FV_PHASES kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+serial: read_slang -D KPC_FV_SERIAL kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+surplus: read_slang -D KPC_FV_SURPLUS kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
 prove: read_slang -D KPC_FV_PARTITION kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
 cover: read_slang kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
 prep -top kpc_alloc_fv

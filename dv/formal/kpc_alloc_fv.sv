@@ -1,18 +1,36 @@
 // Allocator conservation proof harness
 
-// Split the proof in two tasks. Task phases proves the phase, stage and
-// floor invariants and the core statement, with the partition statement
-// compiled as covers, which a prove task drops. Task prove assumes what task
-// phases proved and proves the partition statement.
+// Split the proof in four tasks that each assume what the ones before them
+// proved. Task phases proves the phase, stage, floor and reservation
+// invariants and the statement on the core budgets, task serial the sums of
+// the strict phase, task surplus the sums of the surplus phase, and task
+// prove the statement on the partition budgets. A check that a task leaves
+// to a later one is compiled as a cover, which a prove task drops.
 `ifdef KPC_FV_PARTITION
 `define KPC_FV_HEAD_CHECK(name, expr) name : assume (expr)
+`define KPC_FV_MID_CHECK(name, expr) name : assume (expr)
+`define KPC_FV_TAIL_CHECK(name, expr) name : assume (expr)
+`define KPC_FV_LAST_CHECK(name, expr) name : assert (expr)
+`elsif KPC_FV_SURPLUS
+`define KPC_FV_HEAD_CHECK(name, expr) name : assume (expr)
+`define KPC_FV_MID_CHECK(name, expr) name : assume (expr)
 `define KPC_FV_TAIL_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_LAST_CHECK(name, expr) name : cover (expr)
+`elsif KPC_FV_SERIAL
+`define KPC_FV_HEAD_CHECK(name, expr) name : assume (expr)
+`define KPC_FV_MID_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_TAIL_CHECK(name, expr) name : cover (expr)
+`define KPC_FV_LAST_CHECK(name, expr) name : cover (expr)
 `elsif KPC_FV_PHASES
 `define KPC_FV_HEAD_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_MID_CHECK(name, expr) name : cover (expr)
 `define KPC_FV_TAIL_CHECK(name, expr) name : cover (expr)
+`define KPC_FV_LAST_CHECK(name, expr) name : cover (expr)
 `else
 `define KPC_FV_HEAD_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_MID_CHECK(name, expr) name : assert (expr)
 `define KPC_FV_TAIL_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_LAST_CHECK(name, expr) name : assert (expr)
 `endif
 
 module kpc_alloc_fv
@@ -243,7 +261,7 @@ module kpc_alloc_fv
   always_comb begin
     if (rst_ni && done) begin
       `KPC_FV_HEAD_CHECK(a_done_after_start, ran_q);
-      `KPC_FV_TAIL_CHECK(a_socket_sum, socket_sum <= SumW'(limit_q));
+      `KPC_FV_LAST_CHECK(a_socket_sum, socket_sum <= SumW'(limit_q));
       `KPC_FV_HEAD_CHECK(a_dom_sum, dom_sum <= dom_bound);
       `KPC_FV_HEAD_CHECK(a_unmapped_zero, !stray);
     end
@@ -258,7 +276,7 @@ module kpc_alloc_fv
         `KPC_FV_HEAD_CHECK(a_part_sum, part_sum[p] <= SumW'(part_budget[p]));
       end
       if (rst_ni && done && claims_fit) begin
-        `KPC_FV_TAIL_CHECK(a_guarantee, part_budget[p] >= claim[p]);
+        `KPC_FV_LAST_CHECK(a_guarantee, part_budget[p] >= claim[p]);
       end
     end
   end
@@ -489,6 +507,7 @@ module kpc_alloc_fv
   logic [        3:0] phase;
   logic               published;
   logic               serial_phase;
+  logic               serial_phase_end;
   logic [NumCore-1:0] member_ok;
   logic [NumPart-1:0] reserved;
   logic [   SumW-1:0] floor_sum;
@@ -498,6 +517,8 @@ module kpc_alloc_fv
   assign phase = 4'(u_dut.state_q);
   assign published = (phase == StIdle) && done;
   assign serial_phase = (phase == StReserve) || (phase == StStrict);
+  assign serial_phase_end = (phase == StSurplusSetup) || (phase == StStrict) ||
+      (phase == StSurplus && u_dut.eng_start_q);
 
   always_comb begin
     for (int unsigned c = 0; c < NumCore; c++) begin
@@ -604,8 +625,14 @@ module kpc_alloc_fv
         if (phase == StReserve && reserved[p]) begin
           `KPC_FV_HEAD_CHECK(i_reserved_floor, u_dut.budget_q[p] >= u_dut.floor_q[p]);
         end
-        if (phase >= StSurplusSetup || published) begin
+        if (serial_phase_end) begin
+          `KPC_FV_MID_CHECK(i_serial_floor, u_dut.budget_q[p] >= u_dut.floor_q[p]);
+        end
+        if (phase == StSurplus && !u_dut.eng_start_q) begin
           `KPC_FV_TAIL_CHECK(i_above_floor, u_dut.budget_q[p] >= u_dut.floor_q[p]);
+        end
+        if (phase >= StCore || published) begin
+          `KPC_FV_LAST_CHECK(i_budget_floor, u_dut.budget_q[p] >= u_dut.floor_q[p]);
         end
       end
     end
@@ -633,10 +660,9 @@ module kpc_alloc_fv
       if (phase == StReserve) begin
         `KPC_FV_HEAD_CHECK(i_reserve_sum, reserve_sum == SumW'(u_dut.floor_remain_q));
       end
-      if (phase == StSurplusSetup || phase == StStrict ||
-          (phase == StSurplus && u_dut.eng_start_q)) begin
-        `KPC_FV_TAIL_CHECK(
-            i_serial_sum, handed_sum + SumW'(u_dut.serial_remain_q) == SumW'(u_dut.floor_remain_q));
+      if (serial_phase_end) begin
+        `KPC_FV_MID_CHECK(i_serial_sum,
+                          handed_sum + SumW'(u_dut.serial_remain_q) == SumW'(u_dut.floor_remain_q));
       end
       if (phase == StSurplus) begin
         `KPC_FV_TAIL_CHECK(i_surplus_budget, u_dut.eng_budget_q == u_dut.serial_remain_q);
@@ -646,7 +672,7 @@ module kpc_alloc_fv
                            handed_sum + SumW'(eng_left_q) == SumW'(u_dut.floor_remain_q));
       end
       if (phase >= StCore || published) begin
-        `KPC_FV_TAIL_CHECK(i_budget_sum, handed_sum <= SumW'(u_dut.floor_remain_q));
+        `KPC_FV_LAST_CHECK(i_budget_sum, handed_sum <= SumW'(u_dut.floor_remain_q));
       end
       if (phase == StDomain || published) begin
         `KPC_FV_HEAD_CHECK(i_core_ok, !core_stray);

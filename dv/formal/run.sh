@@ -12,8 +12,10 @@ out=$(cd "$out" && pwd)
 # Proof file and task, longest first so that the parallel runs finish together
 runs=(
   "kpc_dvfs_seq prove2"
-  "kpc_alloc prove"
+  "kpc_alloc serial"
+  "kpc_alloc surplus"
   "kpc_alloc phases"
+  "kpc_alloc prove"
   "kpc_dvfs_seq prove"
   "kpc_alloc_core prove"
   "kpc_alloc_dom prove"
