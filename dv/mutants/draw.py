@@ -154,6 +154,9 @@ def mutate(text, operator):
             return None
         value = match.group(3).strip()
         stuck = "'1" if value in ("'0", "1'b0", "0") else "'0"
+        # An enum constant has no stuck value that both builds and differs
+        if re.fullmatch(r"[A-Z][A-Za-z0-9]*", value):
+            return None
         return match.group(1) + stuck + ";"
     raise ValueError(operator)
 
@@ -183,10 +186,13 @@ def main():
     args = parser.parse_args()
 
     existing = []
+    removed = []
     if os.path.exists(args.table):
-        existing = [l for l in open(args.table).read().split("\n") if l and not l.startswith("#")]
-    taken = {tuple(l.split("\t")[2:4]) for l in existing}
-    next_id = len(existing) + 1
+        lines = open(args.table).read().split("\n")
+        existing = [l for l in lines if l and not l.startswith("#")]
+        removed = [l[len("# removed\t"):] for l in lines if l.startswith("# removed\t")]
+    taken = {tuple(l.split("\t")[2:4]) for l in existing + removed}
+    next_id = len(existing) + len(removed) + 1
     rows = []
     files = sorted(f for f in os.listdir(os.path.join(ROOT, "rtl")) if f.endswith(".sv"))
     round_up = True
