@@ -13,6 +13,8 @@ module kpc_pwr_probe
     input logic                                                 alloc_avg_valid_i,
     input pwr_core_t   [      MaxCores-1:0]                     alloc_core_avg_i,
     input pwr_t        [    MaxDomains-1:0]                     dom_cap_i,
+    input pwr_t        [    MaxDomains-1:0]                     dom_sust_pwr_i,
+    input pwr_core_t   [      MaxCores-1:0]                     core_leak_i,
     input logic                                                 alloc_busy_i,
     input logic                                                 alloc_done_i,
     input pwr_t        [      MaxParts-1:0]                     part_budget_i,
@@ -63,6 +65,8 @@ module kpc_pwr_probe
   assign probe.alloc_avg_valid = alloc_avg_valid_i;
   assign probe.alloc_core_avg = alloc_core_avg_i;
   assign probe.dom_cap = dom_cap_i;
+  assign probe.dom_sust_pwr = dom_sust_pwr_i;
+  assign probe.core_leak = core_leak_i;
   assign probe.alloc_busy = alloc_busy_i;
   assign probe.alloc_done = alloc_done_i;
   assign probe.part_budget = part_budget_i;
@@ -117,6 +121,8 @@ bind kpc_top kpc_pwr_probe u_pwr_probe (
     .alloc_avg_valid_i(u_alloc.avg_valid_i),
     .alloc_core_avg_i (u_alloc.core_avg_i),
     .dom_cap_i        (u_alloc.dom_cap_i),
+    .dom_sust_pwr_i   (dom_sust_pwr),
+    .core_leak_i      (core_leak),
     .alloc_busy_i     (u_alloc.busy_o),
     .alloc_done_i     (u_alloc.done_o),
     .part_budget_i    (u_alloc.part_budget_o),

@@ -17,6 +17,8 @@ interface kpc_pwr_probe_if
   logic                                                 alloc_avg_valid;
   pwr_core_t   [      MaxCores-1:0]                     alloc_core_avg;
   pwr_t        [    MaxDomains-1:0]                     dom_cap;
+  pwr_t        [    MaxDomains-1:0]                     dom_sust_pwr;
+  pwr_core_t   [      MaxCores-1:0]                     core_leak;
   logic                                                 alloc_busy;
   logic                                                 alloc_done;
   pwr_t        [      MaxParts-1:0]                     part_budget;

@@ -96,12 +96,6 @@ endclass
 class kpc_ref_alloc;
   kpc_ref_alloc_in in;
 
-  // Rules of the design review. reserve_leak reserves each partition's leakage above
-  // its floor, and the power of cores outside the partitions in use, before the surplus.
-  // keep_guarantee keeps a domain's guaranteed parts up to its sustained-limit power.
-  bit              reserve_leak   = 1'b0;
-  bit              keep_guarantee = 1'b0;
-
   // Results
   real             limit;
   real             demand_eff     [  MaxParts];
@@ -118,9 +112,13 @@ class kpc_ref_alloc;
   bit              socket_oversub;
   bit              dom_oversub    [MaxDomains];
   bit              map_error;
+  real             leak_sum       [  MaxParts];
   real             leak_reserve   [  MaxParts];
+  real             unused_sum;
   real             unused_reserve;
-  real             dom_cap_eff    [MaxDomains];
+  real             dom_guar_sum   [MaxDomains];
+  real             dom_guar_bound [MaxDomains];
+  real             dom_bound      [MaxDomains];
 
   // Weighted water level: a[i] = min(x[i], w[i] * theta), largest theta with sum a <= budget
   static function void water_fill(input real x[], input real w[], input real budget, output real a[]);
@@ -159,54 +157,6 @@ class kpc_ref_alloc;
     end
   endfunction
 
-  // Weighted level with lower bounds: a[i] = max(lo[i], min(x[i], w[i] * theta)), largest
-  // theta with sum a <= budget; the bounds are scaled down together when they alone exceed it
-  static function void water_fill_lo(input real x[], input real w[], input real lo[], input real budget,
-                                     output real a[]);
-    int n = x.size();
-    real sum_lo = 0.0;
-    real sum_top = 0.0;
-    real top[];
-    real th_lo = 0.0;
-    real th_hi = 1.0;
-    a = new[n];
-    top = new[n];
-    foreach (x[i]) begin
-      top[i] = (w[i] > 0.0 && x[i] > lo[i]) ? x[i] : lo[i];
-      sum_lo += lo[i];
-      sum_top += top[i];
-    end
-    if (sum_lo >= budget) begin
-      foreach (a[i]) a[i] = (sum_lo > 0.0 && budget > 0.0) ? lo[i] * budget / sum_lo : 0.0;
-      return;
-    end
-    if (sum_top <= budget) begin
-      foreach (a[i]) a[i] = top[i];
-      return;
-    end
-
-    // Bisect the level
-    foreach (x[i]) if (w[i] > 0.0 && top[i] / w[i] > th_hi) th_hi = top[i] / w[i];
-    for (int k = 0; k < 200; k++) begin
-      real th = 0.5 * (th_lo + th_hi);
-      real sum = 0.0;
-      foreach (x[i]) begin
-        real v = (w[i] > 0.0) ? w[i] * th : 0.0;
-        if (v > top[i]) v = top[i];
-        if (v < lo[i]) v = lo[i];
-        sum += v;
-      end
-      if (sum <= budget) th_lo = th;
-      else th_hi = th;
-    end
-    foreach (x[i]) begin
-      real v = (w[i] > 0.0) ? w[i] * th_lo : 0.0;
-      if (v > top[i]) v = top[i];
-      if (v < lo[i]) v = lo[i];
-      a[i] = v;
-    end
-  endfunction
-
   // Unweighted level over core claims with the residue spread evenly, saturating at 65535
   static function void core_level(input real x[], input real budget, output real t[]);
     int n = x.size();
@@ -227,6 +177,11 @@ class kpc_ref_alloc;
     water_fill(x, w, budget, t);
   endfunction
 
+  // A core belongs to a partition in use that the build has
+  function bit member(kpc_ref_alloc_in i, int c);
+    return c < int'(i.num_cores) && i.core_map[c] < i.parts_in_use && i.core_map[c] < i.num_parts;
+  endfunction
+
   function void run(kpc_ref_alloc_in i);
     real x[];
     real w[];
@@ -235,20 +190,26 @@ class kpc_ref_alloc;
     real sum_claim = 0.0;
     real rem;
     int order[$];
-    int np = int'(i.num_parts);
     in = i;
 
-    // Limit and effective demand
+    // Limit, membership and effective demand
     limit = real'((i.socket_limit_reg < i.plat_limit) ? i.socket_limit_reg : i.plat_limit);
     map_error = 1'b0;
-    foreach (part_cores[p]) part_cores[p] = 0;
+    unused_sum = 0.0;
+    foreach (part_cores[p]) begin
+      part_cores[p] = 0;
+      leak_sum[p]   = 0.0;
+    end
     for (int c = 0; c < int'(i.num_cores); c++) begin
-      if (i.core_map[c] < i.parts_in_use) part_cores[i.core_map[c]]++;
-      else map_error = 1'b1;
+      if (member(i, c)) begin
+        part_cores[i.core_map[c]]++;
+        leak_sum[i.core_map[c]] += real'(i.core_leak[c]);
+      end else begin
+        map_error = 1'b1;
+        unused_sum += real'(i.core_avg[c]);
+      end
     end
-    foreach (demand_eff[p]) begin
-      demand_eff[p] = (p < np && p < int'(i.parts_in_use) && part_cores[p] > 0) ? real'(i.demand[p]) : 0.0;
-    end
+    foreach (demand_eff[p]) demand_eff[p] = (part_cores[p] > 0) ? real'(i.demand[p]) : 0.0;
 
     // Floor phase, common fraction when the claims exceed the limit
     foreach (floor_claim[p]) begin
@@ -265,58 +226,33 @@ class kpc_ref_alloc;
     rem = limit - sum_floor;
     if (rem < 0.0) rem = 0.0;
 
-    // Leakage above the floor and the power of cores outside the partitions in use
-    unused_reserve = 0.0;
-    foreach (leak_reserve[p]) leak_reserve[p] = 0.0;
-    if (reserve_leak) begin
-      for (int c = 0; c < int'(i.num_cores); c++) begin
-        if (i.core_map[c] < i.parts_in_use) leak_reserve[i.core_map[c]] += real'(i.core_leak[c]);
-        else unused_reserve += real'(i.core_avg[c]);
-      end
-      foreach (leak_reserve[p]) begin
-        leak_reserve[p] -= floor_alloc[p];
-        if (leak_reserve[p] < 0.0) leak_reserve[p] = 0.0;
-      end
-      if (unused_reserve > rem) unused_reserve = rem;
-      rem -= unused_reserve;
+    // Reserve unmapped power, then leakage above the floor in index order
+    unused_reserve = (unused_sum < rem) ? unused_sum : rem;
+    rem -= unused_reserve;
+    foreach (leak_reserve[p]) begin
+      real want = leak_sum[p] - floor_alloc[p];
+      if (want < 0.0) want = 0.0;
+      leak_reserve[p] = (want < rem) ? want : rem;
+      rem -= leak_reserve[p];
     end
 
-    // Surplus phase by policy
+    // Surplus claims net of floor and reservation
     foreach (surplus_claim[p]) begin
       real top = demand_eff[p];
       if (i.policy == PolicyHardCap && real'(i.cap[p]) < top) top = real'(i.cap[p]);
-      surplus_claim[p] = (top > floor_alloc[p]) ? top - floor_alloc[p] : 0.0;
+      top -= floor_alloc[p] + leak_reserve[p];
+      surplus_claim[p] = (top > 0.0) ? top : 0.0;
     end
+
+    // Surplus phase by policy
     if (i.policy == PolicyStrict) begin
-      real sum_res = 0.0;
       for (int p = 0; p < int'(MaxParts); p++) order.push_back(p);
       order.sort(p) with (i.rank[p] * MaxParts + p);
-      foreach (leak_reserve[p]) sum_res += leak_reserve[p];
-      foreach (surplus_alloc[p]) begin
-        surplus_alloc[p] = (sum_res > rem && sum_res > 0.0) ? leak_reserve[p] * rem / sum_res : leak_reserve[p];
-      end
-      rem = (sum_res > rem) ? 0.0 : rem - sum_res;
       foreach (order[k]) begin
-        int  p = order[k];
-        real want = surplus_claim[p] - surplus_alloc[p];
-        real g;
-        if (want < 0.0) want = 0.0;
-        g = (want < rem) ? want : rem;
-        surplus_alloc[p] += g;
-        rem -= g;
+        int p = order[k];
+        surplus_alloc[p] = (surplus_claim[p] < rem) ? surplus_claim[p] : rem;
+        rem -= surplus_alloc[p];
       end
-    end else if (reserve_leak) begin
-      real lo[];
-      x  = new[MaxParts];
-      w  = new[MaxParts];
-      lo = new[MaxParts];
-      foreach (x[p]) begin
-        x[p]  = surplus_claim[p];
-        w[p]  = real'(i.weight[p]);
-        lo[p] = leak_reserve[p];
-      end
-      water_fill_lo(x, w, lo, rem, a);
-      foreach (surplus_alloc[p]) surplus_alloc[p] = a[p];
     end else begin
       x = new[MaxParts];
       w = new[MaxParts];
@@ -327,24 +263,24 @@ class kpc_ref_alloc;
       water_fill(x, w, rem, a);
       foreach (surplus_alloc[p]) surplus_alloc[p] = a[p];
     end
-    foreach (part_budget[p]) part_budget[p] = floor_alloc[p] + surplus_alloc[p];
+    foreach (part_budget[p]) part_budget[p] = floor_alloc[p] + leak_reserve[p] + surplus_alloc[p];
 
     // Core claims with headroom
     foreach (core_claim[c]) begin
       longint v = i.core_avg[c] + ((i.core_avg[c] * longint'(i.headroom)) >> 8);
-      core_claim[c]  = (c < int'(i.num_cores) && i.core_map[c] < i.parts_in_use) ? ((v > 65535) ? 65535 : v) : 0;
+      core_claim[c]  = member(i, c) ? ((v > 65535) ? 65535 : v) : 0;
       core_total[c]  = 0.0;
       core_guar[c]   = 0.0;
       core_budget[c] = 0.0;
     end
 
     // Core phase per partition: total level and guaranteed level
-    for (int p = 0; p < int'(i.parts_in_use); p++) begin
+    for (int p = 0; p < int'(MaxParts); p++) begin
       int  idx[ $];
       real cx [];
       real tt [];
       real gg [];
-      for (int c = 0; c < int'(i.num_cores); c++) if (i.core_map[c] == p) idx.push_back(c);
+      for (int c = 0; c < int'(i.num_cores); c++) if (member(i, c) && i.core_map[c] == p) idx.push_back(c);
       if (idx.size() == 0) continue;
       cx = new[idx.size()];
       foreach (idx[k]) cx[k] = real'(core_claim[idx[k]]);
@@ -356,13 +292,14 @@ class kpc_ref_alloc;
       end
     end
 
-    // Domain caps, guaranteed parts kept first
+    // Domain caps: guaranteed parts give way only to the larger of cap and sustained limit
     for (int d = 0; d < int'(i.num_domains); d++) begin
       int base = d * int'(i.cores_per_domain);
       int n = int'(i.cores_per_domain);
       real q = 0.0;
       real t = 0.0;
       real cap_d = real'(i.dom_cap[d]);
+      real guar_d = real'(i.dom_sust_pwr[d]);
       real v[];
       real ones[];
       real r[];
@@ -373,23 +310,22 @@ class kpc_ref_alloc;
         t += core_total[base+k];
         ones[k] = 1.0;
       end
-      // Guaranteed parts that fit the sustained limit are kept whatever the cap
-      if (keep_guarantee) begin
-        real keep = (q < real'(i.dom_sust_pwr[d])) ? q : real'(i.dom_sust_pwr[d]);
-        if (keep > cap_d) cap_d = keep;
-        if (real'(i.dom_sust_pwr[d]) > cap_d && q > cap_d) cap_d = real'(i.dom_sust_pwr[d]);
-      end
-      dom_cap_eff[d] = cap_d;
-      dom_oversub[d] = (q > cap_d);
+      if (cap_d > guar_d) guar_d = cap_d;
+      dom_guar_sum[d] = q;
+      dom_guar_bound[d] = guar_d;
+      dom_oversub[d] = (q > guar_d);
       if (t <= cap_d) begin
+        dom_bound[d] = cap_d;
         for (int k = 0; k < n; k++) core_budget[base+k] = core_total[base+k];
       end else if (!dom_oversub[d]) begin
+        dom_bound[d] = (q > cap_d) ? q : cap_d;
         for (int k = 0; k < n; k++) v[k] = core_total[base+k] - core_guar[base+k];
-        water_fill(v, ones, cap_d - q, r);
+        water_fill(v, ones, (cap_d > q) ? cap_d - q : 0.0, r);
         for (int k = 0; k < n; k++) core_budget[base+k] = core_guar[base+k] + r[k];
       end else begin
+        dom_bound[d] = guar_d;
         for (int k = 0; k < n; k++) v[k] = core_guar[base+k];
-        water_fill(v, ones, cap_d, r);
+        water_fill(v, ones, guar_d, r);
         for (int k = 0; k < n; k++) core_budget[base+k] = r[k];
       end
     end
@@ -409,6 +345,13 @@ class kpc_ref_alloc;
           leak_reserve[p],
           surplus_alloc[p],
           part_budget[p]
+      )
+    };
+    for (int d = 0; d < int'(in.num_domains); d++)
+    s = {
+      s,
+      $sformatf(
+          "  dom %0d guaranteed %0.1f bound %0.1f oversub %0d\n", d, dom_guar_sum[d], dom_bound[d], dom_oversub[d]
       )
     };
     return s;

@@ -121,16 +121,30 @@ module kpc_ref_selftest;
     expect_near(a.core_budget[2], 4.0 * W, "domain cap core 2");
     expect_near(a.core_budget[3], 4.0 * W, "domain cap core 3");
 
-    // Guarantees alone above the domain cap
+    // Guarantees above the cap stay whole while they fit the sustained limit
     in.dom_cap[0] = longint'(10.0 * W);
+    a.run(in);
+    expect_near(a.core_budget[0], 6.0 * W, "guarantees above the cap core 0");
+    expect_near(a.core_budget[2], 0.0, "guarantees above the cap core 2");
+    expect_near(real'(a.dom_oversub[0]), 0.0, "guarantees above the cap flag");
+    expect_near(a.dom_bound[0], 12.0 * W, "guarantees above the cap bound");
+
+    // Guarantees above both the cap and the sustained limit
+    in.dom_sust_pwr[0] = longint'(10.0 * W);
     a.run(in);
     expect_near(a.core_budget[0], 5.0 * W, "domain oversub core 0");
     expect_near(a.core_budget[2], 0.0, "domain oversub core 2");
     expect_near(real'(a.dom_oversub[0]), 1.0, "domain oversub flag");
 
+    // Totals within the cap pass unchanged
+    in.dom_cap[0] = longint'(50.0 * W);
+    in.dom_sust_pwr[0] = longint'(5.0 * W);
+    a.run(in);
+    expect_near(a.core_budget[2], 15.0 * W, "totals within the cap core 2");
+    expect_near(real'(a.dom_oversub[0]), 0.0, "totals within the cap flag");
+
     // Sustained limit keeps the guaranteed parts of a shared domain
     $display("selftest: guarantees kept up to the sustained limit");
-    a.keep_guarantee = 1'b1;
     in = base(2, 200.0);
     foreach (in.core_map[c]) in.core_map[c] = (c % 4 < 2) ? 0 : 1;
     in.guarantee[0] = longint'(8.0 * W);
@@ -143,19 +157,22 @@ module kpc_ref_selftest;
     a.run(in);
     for (int c = 0; c < 4; c++) expect_near(a.core_budget[c], 4.0 * W, $sformatf("kept guarantee core %0d", c));
     expect_near(real'(a.dom_oversub[0]), 0.0, "kept guarantee oversub flag");
-    expect_near(a.dom_cap_eff[0], 16.0 * W, "kept guarantee domain cap");
+    expect_near(a.dom_bound[0], 16.0 * W, "kept guarantee domain bound");
     in.dom_sust_pwr[0] = longint'(12.0 * W);
     a.run(in);
     for (int c = 0; c < 4; c++) expect_near(a.core_budget[c], 3.0 * W, $sformatf("sustained limit core %0d", c));
     expect_near(real'(a.dom_oversub[0]), 1.0, "guarantees above the sustained limit flag");
-    a.keep_guarantee = 1'b0;
+
+    // Surplus parts share what the cap leaves above the guarantees
+    in.dom_cap[0] = longint'(20.0 * W);
+    in.dom_sust_pwr[0] = longint'(12.0 * W);
     a.run(in);
-    expect_near(a.core_budget[0], 1.25 * W, "without the rule core 0");
-    a.keep_guarantee = 1'b1;
+    expect_near(a.core_budget[0], 6.0 * W, "cap above the guarantees core 0");
+    expect_near(a.core_budget[2], 4.0 * W, "cap above the guarantees core 2");
+    expect_near(real'(a.dom_oversub[0]), 0.0, "cap above the guarantees flag");
 
     // Idle partition leakage reserved before the surplus
     $display("selftest: leakage reservations");
-    a.reserve_leak = 1'b1;
     in = base(4, 200.0);
     foreach (in.core_map[c]) in.core_map[c] = c / 8;
     for (int p = 1; p < 4; p++) in.demand[p] = longint'(100.0 * W);
@@ -164,6 +181,7 @@ module kpc_ref_selftest;
       in.core_avg[c]  = longint'(1.0 * W);
     end
     a.run(in);
+    expect_near(a.leak_reserve[0], 8.0 * W, "idle leakage reserve p0");
     expect_near(a.part_budget[0], 8.0 * W, "idle leakage p0");
     for (int p = 1; p < 4; p++) expect_near(a.part_budget[p], 64.0 * W, $sformatf("idle leakage p%0d", p));
 
@@ -175,9 +193,23 @@ module kpc_ref_selftest;
     a.run(in);
     expect_near(a.unused_reserve, 8.0 * W, "unused partition reserve");
     for (int p = 0; p < 3; p++) expect_near(a.part_budget[p], 64.0 * W, $sformatf("unused partition p%0d", p));
+    expect_near(a.part_budget[3], 0.0, "unused partition p3");
     expect_near(real'(a.map_error), 1.0, "unused partition map error");
 
-    // Leakage counts towards the partition's share
+    // Reduced build: a map entry at or above the build's partitions belongs to none
+    $display("selftest: reduced build");
+    in.num_parts = 2;
+    in.parts_in_use = 3;
+    for (int c = 24; c < 32; c++) in.core_avg[c] = longint'(1.0 * W);
+    a.run(in);
+    expect_near(a.unused_reserve, 16.0 * W, "reduced build reserve");
+    for (int p = 0; p < 2; p++) expect_near(a.part_budget[p], 92.0 * W, $sformatf("reduced build p%0d", p));
+    expect_near(a.part_budget[2], 0.0, "reduced build p2");
+    expect_near(a.core_budget[24], 0.0, "reduced build core 24");
+    expect_near(real'(a.map_error), 1.0, "reduced build map error");
+
+    // Leakage above the demand is reserved whole
+    $display("selftest: leakage against the share");
     in = base(2, 100.0);
     in.demand[0] = longint'(20.0 * W);
     in.demand[1] = longint'(100.0 * W);
@@ -185,12 +217,59 @@ module kpc_ref_selftest;
     a.run(in);
     expect_near(a.part_budget[0], 30.0 * W, "leakage above demand p0");
     expect_near(a.part_budget[1], 70.0 * W, "leakage above demand p1");
+
+    // Reservation comes off the surplus claim, and the rest is shared by weight
     in.demand[0] = longint'(60.0 * W);
     for (int c = 0; c < 32; c += 2) in.core_leak[c] = longint'(10.0 * W / 16.0);
     a.run(in);
-    expect_near(a.part_budget[0], 50.0 * W, "leakage inside the share p0");
-    expect_near(a.part_budget[1], 50.0 * W, "leakage inside the share p1");
-    a.reserve_leak = 1'b0;
+    expect_near(a.leak_reserve[0], 10.0 * W, "leakage inside the share reserve p0");
+    expect_near(a.surplus_alloc[0], 45.0 * W, "leakage inside the share surplus p0");
+    expect_near(a.part_budget[0], 55.0 * W, "leakage inside the share p0");
+    expect_near(a.part_budget[1], 45.0 * W, "leakage inside the share p1");
+
+    // Only leakage above the floor allocation is reserved
+    in.guarantee[0] = longint'(6.0 * W);
+    a.run(in);
+    expect_near(a.leak_reserve[0], 4.0 * W, "leakage above the floor reserve p0");
+    expect_near(a.part_budget[0], 55.0 * W, "leakage above the floor p0");
+    in.guarantee[0] = longint'(20.0 * W);
+    a.run(in);
+    expect_near(a.leak_reserve[0], 0.0, "leakage below the floor reserve p0");
+    expect_near(a.part_budget[0], 60.0 * W, "leakage below the floor p0");
+    expect_near(a.part_budget[1], 40.0 * W, "leakage below the floor p1");
+
+    // Hard cap: claim is min(demand, cap) less floor and reservation
+    in.policy = PolicyHardCap;
+    in.guarantee[0] = 0;
+    in.cap[0] = longint'(30.0 * W);
+    a.run(in);
+    expect_near(a.part_budget[0], 30.0 * W, "hard cap with leakage p0");
+    expect_near(a.part_budget[1], 70.0 * W, "hard cap with leakage p1");
+
+    // Strict priority serves the claims net of the reservation
+    in.policy  = PolicyStrict;
+    in.cap[0]  = longint'(100.0 * W);
+    in.rank[0] = 1;
+    in.rank[1] = 0;
+    a.run(in);
+    expect_near(a.part_budget[0], 10.0 * W, "strict with leakage p0");
+    expect_near(a.part_budget[1], 90.0 * W, "strict with leakage p1");
+
+    // Reservations in index order until the budget runs out
+    $display("selftest: reservation order");
+    in = base(3, 20.0);
+    foreach (in.core_map[c]) in.core_map[c] = c / 8;
+    for (int c = 0; c < 24; c++) in.core_leak[c] = longint'(1.0 * W);
+    for (int c = 24; c < 32; c++) in.core_avg[c] = longint'(0.5 * W);
+    in.guarantee[1] = longint'(2.0 * W);
+    in.demand[1] = longint'(2.0 * W);
+    a.run(in);
+    expect_near(a.floor_alloc[1], 2.0 * W, "reservation order floor p1");
+    expect_near(a.unused_reserve, 4.0 * W, "reservation order unmapped");
+    expect_near(a.leak_reserve[0], 8.0 * W, "reservation order p0");
+    expect_near(a.leak_reserve[1], 6.0 * W, "reservation order p1");
+    expect_near(a.leak_reserve[2], 0.0, "reservation order p2");
+    expect_near(a.part_budget[1], 8.0 * W, "reservation order budget p1");
 
     // PI step from the specification's worked gain: kp 64 at shift 0 spans the range in 1 W
     $display("selftest: PI update");

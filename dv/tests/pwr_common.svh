@@ -264,6 +264,10 @@ class pwr_test_base extends kpc_test_base;
       foreach (run_in.core_avg[c]) run_in.core_avg[c] = p.alloc_core_avg[c];
     end
 
+    // Leakage of core c sampled in cycle S+1+c
+    if (alloc_running && t > period_cycle && t <= period_cycle + MaxCores)
+      run_in.core_leak[t-period_cycle-1] = p.core_leak[t-period_cycle-1];
+
     // Inputs sampled in the cycle after the strobe
     if (periods > 0 && t == period_cycle + 1) check_active_copies(t);
 
@@ -340,8 +344,13 @@ class pwr_test_base extends kpc_test_base;
     end
     foreach (act.core_map[c])
     if (p.core_map[c] != part_idx_t'(act.core_map[c])) bad = {bad, $sformatf(" CORE_MAP %0d", c)};
-    // The domain cap comes from the current limiter, which clamps it with CAP_MAX at each bucket
-    foreach (dom_cap_max[d]) if (alloc_running) run_in.dom_cap[d] = p.dom_cap[d];
+    // The domain cap and sustained power come from the current limiter, which updates them at each bucket
+    if (alloc_running) begin
+      foreach (run_in.dom_cap[d]) begin
+        run_in.dom_cap[d] = p.dom_cap[d];
+        run_in.dom_sust_pwr[d] = p.dom_sust_pwr[d];
+      end
+    end
     if (p.glob.headroom != 8'(headroom)) bad = {bad, " HEADROOM"};
     check(bad == "", $sformatf(
           "cycle %0d: active registers after the boundary differ from the values written:%s", t, bad));
@@ -461,15 +470,19 @@ class pwr_test_base extends kpc_test_base;
           part_sum[q],
           p.part_budget[q]
           ));
-    // Guaranteed parts kept under the sustained limit may pass the cap, by the model's rule
-    foreach (dom_sum[d])
-    check(dom_sum[d] <= ref_alloc.dom_cap_eff[d] + (ref_alloc.keep_guarantee ? 64.0 : 0.0), $sformatf(
-          "cycle %0d: core budgets of domain %0d sum to %0.0f, above its cap %0.0f",
-          t,
-          d,
-          dom_sum[d],
-          ref_alloc.dom_cap_eff[d]
-          ));
+    // Domain sums within the bound of their case, which follows the guaranteed sum when it passes the cap
+    foreach (dom_sum[d]) begin
+      real slack = (ref_alloc.dom_guar_sum[d] > real'(run_in.dom_cap[d]) - 64.0) ? 64.0 : 0.0;
+      check(dom_sum[d] <= ref_alloc.dom_bound[d] + slack, $sformatf(
+            "cycle %0d: core budgets of domain %0d sum to %0.0f, above its bound %0.0f (cap %0d, sustained %0d)",
+            t,
+            d,
+            dom_sum[d],
+            ref_alloc.dom_bound[d],
+            run_in.dom_cap[d],
+            run_in.dom_sust_pwr[d]
+            ));
+    end
 
     // Status
     check(p.map_error == ref_alloc.map_error, $sformatf(
@@ -482,9 +495,8 @@ class pwr_test_base extends kpc_test_base;
               "cycle %0d: socket_oversub %0d, expected %0d", t, p.socket_oversub, ref_alloc.socket_oversub));
     end
     foreach (ref_alloc.dom_oversub[d]) begin
-      real q = 0.0;
-      for (int k = 0; k < 4; k++) q += ref_alloc.core_guar[4*d+k];
-      if (q > ref_alloc.dom_cap_eff[d] + 64.0 || q < ref_alloc.dom_cap_eff[d] - 64.0)
+      real q = ref_alloc.dom_guar_sum[d];
+      if (q > ref_alloc.dom_guar_bound[d] + 64.0 || q < ref_alloc.dom_guar_bound[d] - 64.0)
         check(p.dom_oversub[d] == ref_alloc.dom_oversub[d], $sformatf(
               "cycle %0d: dom_oversub[%0d] %0d, expected %0d", t, d, p.dom_oversub[d], ref_alloc.dom_oversub[d]));
     end

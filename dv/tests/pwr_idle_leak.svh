@@ -15,10 +15,18 @@ class pwr_idle_leak extends pwr_review_base;
     super.new(env, name);
   endfunction
 
-  // Every core leaks its table value, which the model takes as the measured leakage
+  // Check that every core's leakage estimate is the flat table value when the allocator reads it
   virtual function void on_cycle(longint unsigned t);
-    if (alloc_running && t == period_cycle + 1)
-      foreach (run_in.core_leak[c]) run_in.core_leak[c] = longint'(leak_w * 1024.0);
+    if (check_alloc && alloc_running && t > period_cycle && t <= period_cycle + MaxCores) begin
+      int c = int'(t - period_cycle - 1);
+      check(p.core_leak[c] == pwr_core_t'(longint'(leak_w * 1024.0)), $sformatf(
+            "cycle %0d: core %0d leakage estimate %0d, the flat table gives %0d",
+            t,
+            c,
+            p.core_leak[c],
+            longint'(leak_w * 1024.0)
+            ));
+    end
   endfunction
 
   virtual task run();
@@ -31,7 +39,6 @@ class pwr_idle_leak extends pwr_review_base;
              idle_unused ? " (not in use)" : ""
              ));
     pwr_start();
-    ref_alloc.reserve_leak = 1'b1;
     review_timebase(20);
     direct_weights();
     foreach (flat[v]) flat[v] = leak_w;
@@ -82,8 +89,7 @@ class pwr_idle_leak extends pwr_review_base;
               limit_w
               ));
     end
-    check(peak <= 0.05 * limit_w, $sformatf(
-          "socket overshoot %0.2f W, above 5%% of the limit %0.1f W", peak, limit_w));
+    check(peak <= 0.05 * limit_w, $sformatf("socket overshoot %0.2f W, above 5%% of the limit %0.1f W", peak, limit_w));
     progress($sformatf("largest excess above the limit %0.2f%%", 100.0 * peak / limit_w));
     pwr_summary();
   endtask

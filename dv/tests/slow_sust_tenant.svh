@@ -79,9 +79,16 @@ class slow_sust_tenant extends pwr_review_base;
   virtual function void on_cycle(longint unsigned t);
     longint unsigned v = p.dom_state[0].vcode;
 
-    // Guaranteed parts are kept up to the sustained-limit power, by the model's rule
-    if (alloc_running && t == period_cycle + 1)
-      foreach (run_in.dom_sust_pwr[d]) run_in.dom_sust_pwr[d] = limit_pwr((d == 0) ? SustLimit : 65535, v);
+    // Check the limit power that the allocator reads
+    if (cap_known && alloc_running && t == period_cycle + 1)
+      check(p.dom_sust_pwr[0] == pwr_t'(limit_pwr(SustLimit, v)), $sformatf(
+            "cycle %0d: domain 0 sustained power %0d, expected %0d for %0.1f A at code %0d",
+            t,
+            p.dom_sust_pwr[0],
+            limit_pwr(SustLimit, v),
+            real'(SustLimit) / 64.0,
+            v
+            ));
 
     // Latest totals and window currents of domain 0
     if (p.est.valid && p.est.core < 4) total[p.est.core] = p.est.total;
@@ -158,7 +165,6 @@ class slow_sust_tenant extends pwr_review_base;
     logic [31:0] flags;
     progress("reset, 200-cycle windows, 20-window periods, 40-window buckets (2 periods)");
     pwr_start();
-    ref_alloc.keep_guarantee = 1'b1;
     review_timebase(20, BucketWindows);
     direct_weights();
     foreach (total[c]) total[c] = 0;

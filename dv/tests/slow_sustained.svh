@@ -188,6 +188,14 @@ class slow_sustained extends pwr_test_base;
               want,
               have_cap[d] ? "" : " (CAP_MAX before the first cap)"
               ));
+        // Limit power is 0 until the domain's first cap
+        check(p.dom_sust_pwr[d] == pwr_t'(have_cap[d] ? exp_pl[d] : 0), $sformatf(
+              "cycle %0d: domain %0d sustained limit power %0d, expected %0d",
+              t,
+              d,
+              p.dom_sust_pwr[d],
+              have_cap[d] ? exp_pl[d] : 0
+              ));
         if (have_cap[d]) begin
           longint unsigned top = (exp_hi[d] < exp_pl[d]) ? exp_hi[d] : exp_pl[d];
           check(seen >= ((exp_lo[d] < top) ? exp_lo[d] : top) && seen <= top, $sformatf(
