@@ -55,7 +55,7 @@ while read -r name seed _; do
   verdict=fail
   [ -f "$res" ] && read -r verdict _ _ < "$res"
   expected_fail=0
-  if [ -f "$known" ] && grep -qE "^${name}([[:space:]]|$)" "$known"; then
+  if [ -f "$known" ] && grep -qE "^${name}(/${seed})?([[:space:]]|$)" "$known"; then
     expected_fail=1
   fi
   if [ "$verdict" = pass ] && [ $expected_fail -eq 0 ]; then
