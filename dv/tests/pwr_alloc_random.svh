@@ -4,6 +4,8 @@
 
 class pwr_alloc_random extends pwr_test_base;
   int unsigned iterations = 24;
+  int unsigned leak_allocs = 0;
+  int unsigned unused_allocs = 0;
 
   function new(kpc_env env);
     super.new(env, "pwr_alloc_random");
@@ -12,6 +14,15 @@ class pwr_alloc_random extends pwr_test_base;
   // Random activity per core
   function void random_activity();
     foreach (env.core[c]) env.core[c].set_activity(real'($urandom_range(5, 100)) / 100.0);
+  endfunction
+
+  // Count the allocations whose exact result reserves power
+  virtual function void on_alloc(longint unsigned t);
+    bit leak = 1'b0;
+    if (!check_alloc) return;
+    foreach (ref_alloc.leak_reserve[q]) if (ref_alloc.leak_reserve[q] > 0.0) leak = 1'b1;
+    if (leak) leak_allocs++;
+    if (ref_alloc.unused_reserve > 0.0) unused_allocs++;
   endfunction
 
   task automatic random_config(int unsigned iter);
@@ -58,6 +69,10 @@ class pwr_alloc_random extends pwr_test_base;
     pwr_start();
     pwr_timebase(200, 20);
     program_weights();
+
+    // Write a random leakage table of up to 1 W per core, so that partitions reserve leakage above their floor
+    progress("random leakage table");
+    for (int v = 0; v < 16; v++) for (int t = 0; t < 8; t++) wr(leak_addr(v, t), $urandom_range(0, 1024));
     random_activity();
     set_ctrl(1'b1, 1'b0);
     for (int unsigned i = 0; i < iterations; i++) begin
@@ -74,6 +89,12 @@ class pwr_alloc_random extends pwr_test_base;
                ));
     end
     pwr_summary();
+    progress($sformatf(
+             "%0d allocations reserve leakage above a floor, %0d reserve the power of unmapped cores",
+             leak_allocs,
+             unused_allocs
+             ));
     check(allocs_checked >= iterations, "too few allocations checked");
+    check(leak_allocs > 0, "no allocation reserved leakage above a floor");
   endtask
 endclass
