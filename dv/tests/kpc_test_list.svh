@@ -53,3 +53,9 @@
 `KPC_TEST(pwr_idle_leak)
 `KPC_INCLUDED_TEST(pwr_idle_leak_unused)
 `endif
+// Coverage
+`KPC_TEST(cov_irq_causes)
+`KPC_TEST(cov_therm_raise)
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(cov_alloc_policy)
+`endif
