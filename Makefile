@@ -14,7 +14,7 @@ PYTHON     ?= python3
 
 VERILATOR_SIM_FLAGS := -f dv/scripts/verilator_sim.f -j $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth formal test test-unit test-ref test-top test-models tb clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr formal test test-unit test-ref test-top test-models tb clean
 
 all: lint test elab
 
@@ -79,6 +79,12 @@ formal:
 ## synth: full-size synthesis with the OpenROAD flow on ASAP7, timed at the slow corner
 synth:
 	NUM_CORES=$(JOBS) bash syn/synth.sh $(BUILD)/synth
+
+## pnr: layout of the reduced top with the OpenROAD flow, checked at WC and BC
+PNR_CORES ?= 3
+
+pnr:
+	NUM_CORES=$(PNR_CORES) bash syn/pnr.sh $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

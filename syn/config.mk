@@ -1,7 +1,7 @@
 # Kaimai-PCC synthesis on ASAP7
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = kpc_top
+export DESIGN_NAME     ?= kpc_top
 export DESIGN_NICKNAME = kpc
 
 # Locate the sources
@@ -10,6 +10,10 @@ KPC_RTL_DIR ?= $(abspath $(KPC_SYN_DIR)/../rtl)
 
 # Read the file list, whose entries are relative to the repository root
 export VERILOG_FILES = $(patsubst rtl/%,$(KPC_RTL_DIR)/%,$(filter %.sv %.v,$(shell cat $(KPC_RTL_DIR)/kpc.f)))
+ifeq ($(DESIGN_NAME),kpc_top_pnr)
+KPC_PNR_TOP   ?= $(KPC_SYN_DIR)/kpc_top_pnr.sv
+VERILOG_FILES += $(KPC_PNR_TOP)
+endif
 export SDC_FILE      = $(KPC_SYN_DIR)/constraints.sdc
 
 # Front end and synthesis
@@ -34,3 +38,12 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Layout of the reduced top
+ifeq ($(DESIGN_NAME),kpc_top_pnr)
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY    = 0.60
+# Repair hold to a small positive margin, so that routing detours at the fast
+# corner do not leave a few picoseconds of negative hold slack
+export HOLD_SLACK_MARGIN = 15
+endif

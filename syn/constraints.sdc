@@ -1,7 +1,5 @@
 # Kaimai-PCC timing constraints
 
-current_design kpc_top
-
 # Clock, in picoseconds
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]

@@ -1,0 +1,41 @@
+# Kaimai-PCC routed layout, slack per corner and unrouted nets
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+
+# Setup and hold slack per corner, recovery and removal included
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  foreach {check min_max} {setup max hold min} {
+    set ws [sta::format_time [sta::worst_slack_scene $scene $min_max] 2]
+    set tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 2]
+    puts $report "corner $corner $check worst_slack $ws tns $tns"
+    puts "corners: $corner $check worst slack $ws ps, total negative slack $tns ps"
+  }
+}
+
+# Count signal nets with two or more pins and no wire
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    if {$unrouted <= 10} {
+      puts "corners: unrouted net [$net getName]"
+    }
+  }
+}
+puts $report "nets signal $signal_nets unrouted $unrouted"
+puts "corners: $signal_nets signal nets, $unrouted without a wire"
+close $report
