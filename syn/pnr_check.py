@@ -59,6 +59,7 @@ def main():
     corners_path = reports / "6_corners.rpt"
     text = read_text(corners_path)
     number = r"(-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?)"
+    worst_of = {check: None for check in CHECKS}
     for corner in CORNERS:
         for check in CHECKS:
             pattern = rf"^corner {corner} {check} worst_slack {number} tns {number}$"
@@ -67,6 +68,8 @@ def main():
                 fail(f"no {check} slack at {corner} in {corners_path}")
             worst, tns = float(match.group(1)), float(match.group(2))
             print(f"pnr_check: {corner} {check} worst slack {worst:.2f} ps, TNS {tns:.2f} ps")
+            if worst_of[check] is None or worst < worst_of[check]:
+                worst_of[check] = worst
             if worst < 0 or tns < 0:
                 problems.append(f"negative {check} slack at {corner} ({worst:.2f} ps)")
     match = re.search(r"^nets signal ([0-9]+) unrouted ([0-9]+)$", text, re.MULTILINE)
@@ -79,9 +82,17 @@ def main():
     if unrouted != 0:
         problems.append(f"{unrouted} unrouted nets")
 
-    # Size of the final design
+    # The flow's own final report gives the worst slack over both corners
     final_json = logs / "6_report.json"
     final = read_metrics(final_json)
+    for check in CHECKS:
+        flow_worst = metric(final, final_json, f"finish__timing__{check}__ws")
+        print(f"pnr_check: flow final report {check} worst slack {flow_worst:.2f} ps")
+        if abs(flow_worst - worst_of[check]) > 0.5:
+            fail(f"{check} slack per corner disagrees with the flow ({worst_of[check]:.2f} ps "
+                 f"against {flow_worst:.2f} ps)")
+
+    # Size of the final design
     cells = metric(final, final_json, "finish__design__instance__count__stdcell")
     area = metric(final, final_json, "finish__design__instance__area__stdcell")
     print(f"pnr_check: {cells:.0f} standard cells, {area:.1f} um2")
