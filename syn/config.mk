@@ -39,8 +39,9 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Layout of the reduced top
-ifeq ($(DESIGN_NAME),kpc_top_pnr)
+# Layout of the reduced top or one of its units
+KPC_LAYOUT ?= 0
+ifeq ($(KPC_LAYOUT),1)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 # Repair hold to a small positive margin, so that routing detours at the fast

@@ -24,4 +24,9 @@ set_load 2.0 [all_outputs]
 # The external reset is asynchronous to clk and only reaches the reset synchronizer,
 # which asserts it at once and releases it two clock edges later. No timed path
 # starts at the pin, so it is cut here. The synchronized reset is timed as usual.
-set_false_path -from [get_ports rst_ni]
+# A unit laid out on its own takes the synchronized reset at its rst_ni port, so
+# there the port is timed like any other input.
+set kpc_tops {kpc_top kpc_top_pnr}
+if {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) in $kpc_tops} {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -1,30 +1,32 @@
 #!/usr/bin/env bash
-# Kaimai-PCC layout at the reduced size
+# Kaimai-PCC layout at the reduced size, unit by unit
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-$root/build/pnr}")
-shift || true
-
-# Pass further arguments to the flow as variable overrides
-overrides=("$@")
 num_cores=${NUM_CORES:-3}
 flow_target=${KPC_FLOW_TARGET:-all}
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
 export TMPDIR=${TMPDIR:-/tmp}
 
-flow_dir=$out/flow
+# Units of kpc_top_pnr that synthesis keeps as modules. kpc_cur_lim and
+# kpc_dvfs_seq are thin and dissolve into the top, so their parts are listed.
+default_units="kpc_droop_fe kpc_droop_resp kpc_ramp_lim kpc_therm kpc_dvfs_fsm
+  kpc_cur_lim_sock kpc_cur_lim_rail kpc_pi kpc_cur_lim_sust kpc_alloc kpc_telem
+  kpc_pwr_est kpc_cfg"
+read -r -a units <<< "$(echo ${KPC_PNR_UNITS:-$default_units})"
+
+synth_dir=$out/synth
 snapshot=$out/rtl_snapshot
-flow_log=$out/flow.log
+netlist=$out/kpc_top_pnr.v
 flow_make=(make -f "$FLOW_HOME/Makefile" --no-print-directory
-  DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME=kpc_top_pnr WORK_HOME="$flow_dir"
-  KPC_RTL_DIR="$snapshot" KPC_PNR_TOP="$snapshot/kpc_top_pnr.sv"
-  NUM_CORES="$num_cores" "${overrides[@]}")
+  DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME=kpc_top_pnr WORK_HOME="$synth_dir"
+  KPC_RTL_DIR="$snapshot" KPC_PNR_TOP="$snapshot/kpc_top_pnr.sv" NUM_CORES="$num_cores")
 
 # Copy the sources so that edits in progress do not reach the run
 echo "pnr: copying rtl/ and the layout top to $snapshot"
-rm -rf "$snapshot" "$flow_dir"
-mkdir -p "$flow_dir"
+rm -rf "$snapshot" "$synth_dir" "$netlist"
+mkdir -p "$synth_dir"
 cp -r "$root/rtl" "$snapshot"
 cp "$root/syn/kpc_top_pnr.sv" "$snapshot/"
 revision=$(git -C "$root" rev-parse --short HEAD 2>/dev/null || echo unknown)
@@ -33,36 +35,42 @@ if [ -n "$(git -C "$root" status --porcelain -- rtl syn 2>/dev/null)" ]; then
 fi
 echo "pnr: sources at $revision"
 
-# Run the whole flow, synthesis to final report
-echo "pnr: running the flow to $flow_target on $num_cores cores, log in $flow_log"
-start=$(date +%s)
-set +e
-(cd "$flow_dir" && "${flow_make[@]}" "$flow_target") 2>&1 | tee "$flow_log" |
-  grep --line-buffered -E '^Log +Elapsed|^(Error|ERROR)|^make.*Error'
-flow_rc=${PIPESTATUS[0]}
-set -e
-elapsed=$(($(date +%s) - start))
-echo "pnr: flow ended with exit code $flow_rc after $elapsed s"
-if [ "$flow_rc" -ne 0 ]; then
-  echo "pnr: FAILED, the flow stopped"
-  tail -n 30 "$flow_log"
-  exit 1
+# Synthesize the whole reduced top once, keeping the units as modules
+if [ -n "${KPC_PNR_NETLIST:-}" ]; then
+  echo "pnr: using the synthesized netlist $KPC_PNR_NETLIST"
+  cp "$KPC_PNR_NETLIST" "$netlist"
+else
+  echo "pnr: synthesizing kpc_top_pnr on $num_cores cores, log in $out/synth.log"
+  start=$(date +%s)
+  if ! (cd "$synth_dir" && "${flow_make[@]}" synth) > "$out/synth.log" 2>&1; then
+    echo "pnr: FAILED, synthesis stopped"
+    tail -n 30 "$out/synth.log"
+    exit 1
+  fi
+  echo "pnr: synthesis finished in $(($(date +%s) - start)) s"
+  cp "$synth_dir/results/asap7/kpc/base/1_2_yosys.v" "$netlist"
+  grep -E "cells$" "$synth_dir/reports/asap7/kpc/base/synth_stat.txt" | tail -n 1
 fi
-
 if [ "$flow_target" = synth ]; then
-  echo "pnr: netlist in $flow_dir/results/asap7/kpc/base/1_2_yosys.v"
+  echo "pnr: netlist in $netlist"
   exit 0
 fi
 
-# Time the routed layout per corner and count unrouted nets
-echo "pnr: timing the routed layout at each corner"
-if ! (cd "$flow_dir" && "${flow_make[@]}" run RUN_SCRIPT="$root/syn/pnr_corners.tcl" \
-  RUN_LOG_NAME_STEM=6_corners) > "$out/corners.log" 2>&1; then
-  echo "pnr: FAILED, the corner report stopped"
-  tail -n 30 "$out/corners.log"
+# Lay out each unit from the same configuration and constraints
+failed=()
+for unit in "${units[@]}"; do
+  if ! NUM_CORES=$num_cores bash "$root/syn/pnr_unit.sh" "$out" "$unit"; then
+    failed+=("$unit")
+  fi
+done
+
+# Summarize every unit's check
+echo "pnr: summary"
+for unit in "${units[@]}"; do
+  printf "pnr:   %-18s %s\n" "$unit" "$(tail -n 1 "$out/units/$unit/check.log" 2>/dev/null || echo "no check")"
+done
+if [ ${#failed[@]} -ne 0 ]; then
+  echo "pnr: FAILED, ${#failed[@]} of ${#units[@]} units: ${failed[*]}"
   exit 1
 fi
-grep '^corners:' "$out/corners.log"
-
-# Check routing, DRC and timing at both corners
-exec python3 "$root/syn/pnr_check.py" "$flow_dir"
+echo "pnr: PASSED, all ${#units[@]} units"
