@@ -38,6 +38,22 @@ proc unit_of {name {outside port}} {
   return top
 }
 
+# Name the wrapper module a cell sits in, or nothing. Small wrappers are
+# flattened into their unit, so they are found by instance name.
+proc wrapper_of {name} {
+  set levels [split $name {/.}]
+  if {[lsearch -exact $levels u_rst_sync] >= 0} {
+    return kpc_rst_sync
+  }
+  if {[lsearch -exact $levels u_sync] >= 0} {
+    return kpc_sync
+  }
+  if {[lsearch -exact $levels u_ring] >= 0 || [lsearch -exact $levels u_counters] >= 0} {
+    return kpc_ram_sp
+  }
+  return ""
+}
+
 # Format seconds, or a path slack already in picoseconds
 proc fmt_ps {value} {
   return [format %.1f [expr {$value * 1e12}]]
@@ -158,12 +174,14 @@ foreach row $rows {
     -format full -fields {fanout net} -digits 1 >> $detail
 }
 
-# Count cells per unit
+# Count cells per unit, with the wrappers apart
 puts "sta: counting cells"
 array set cells {}
 array set flops {}
 array set area {}
 set total 0
+set total_flops 0
+set total_area 0.0
 array set cell_area {}
 foreach inst [get_cells -hierarchical *] {
   if {[get_property $inst is_hierarchical]} {
@@ -173,29 +191,57 @@ foreach inst [get_cells -hierarchical *] {
   if {![info exists cell_area($ref)]} {
     set cell_area($ref) [get_property [lindex [get_lib_cells */$ref] 0] area]
   }
-  set unit [unit_of [get_full_name $inst] top]
-  if {![info exists cells($unit)]} {
-    set cells($unit) 0
-    set flops($unit) 0
-    set area($unit) 0.0
+  set name [get_full_name $inst]
+  set row [wrapper_of $name]
+  if {$row eq ""} {
+    set row [unit_of $name top]
   }
-  incr cells($unit)
+  if {![info exists cells($row)]} {
+    set cells($row) 0
+    set flops($row) 0
+    set area($row) 0.0
+  }
+  incr cells($row)
   incr total
-  set area($unit) [expr {$area($unit) + $cell_area($ref)}]
+  set area($row) [expr {$area($row) + $cell_area($ref)}]
+  set total_area [expr {$total_area + $cell_area($ref)}]
   if {[regexp {^(DFF|ASYNC_DFF|SDF|DHL|DLL)} $ref]} {
-    incr flops($unit)
+    incr flops($row)
+    incr total_flops
   }
 }
 if {$total == 0} {
   puts "sta: ERROR no standard cell found"
   exit 1
 }
-puts $out "== Cells per unit"
-puts $out [format "%-14s %8s %8s %12s" unit cells flops area_um2]
-foreach unit [lsort [array names cells]] {
-  puts $out [format "%-14s %8d %8d %12.1f" $unit $cells($unit) $flops($unit) $area($unit)]
+
+# Units first, then the wrappers, then the cells of kpc_top itself
+set units {}
+set wrappers {}
+foreach row [lsort [array names cells]] {
+  if {[string match kpc_* $row]} {
+    lappend wrappers $row
+  } elseif {$row ne "top"} {
+    lappend units $row
+  }
 }
-puts $out [format "%-14s %8d" total $total]
+set order [concat $units $wrappers]
+if {[info exists cells(top)]} {
+  lappend order top
+}
+puts $out "== Cells per unit"
+puts $out "| Unit | Cells | Flops | Area (um2) |"
+puts $out "| --- | ---: | ---: | ---: |"
+foreach row $order {
+  set label $row
+  if {[string match kpc_* $row]} {
+    set label "$row (wrapper)"
+  } elseif {$row eq "top"} {
+    set label "kpc_top (glue)"
+  }
+  puts $out [format "| %s | %d | %d | %.1f |" $label $cells($row) $flops($row) $area($row)]
+}
+puts $out [format "| Total | %d | %d | %.1f |" $total $total_flops $total_area]
 puts $out ""
 close $out
 
