@@ -11,10 +11,19 @@ set in_min  50
 set out_max [expr {0.2 * $clk_period}]
 set out_min 0
 
-set_input_delay -clock clk -max $in_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $in_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $out_max [all_outputs]
-set_output_delay -clock clk -min $out_min [all_outputs]
+# A unit laid out alone is driven by and drives registers on the same clock
+# tree, so its port delays count from the clock at one of its own registers.
+# Counted from the ideal clock, every input would miss hold by the insertion
+# delay of the tree once the clock is propagated.
+set kpc_tops {kpc_top kpc_top_pnr}
+set port_reference {}
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ni $kpc_tops} {
+  set port_reference [list -reference_pin [lindex [all_registers -clock_pins] 0]]
+}
+set_input_delay -clock clk -max $in_max {*}$port_reference [all_inputs -no_clocks]
+set_input_delay -clock clk -min $in_min {*}$port_reference [all_inputs -no_clocks]
+set_output_delay -clock clk -max $out_max {*}$port_reference [all_outputs]
+set_output_delay -clock clk -min $out_min {*}$port_reference [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
@@ -26,7 +35,6 @@ set_load 2.0 [all_outputs]
 # starts at the pin, so it is cut here. The synchronized reset is timed as usual.
 # A unit laid out on its own takes the synchronized reset at its rst_ni port, so
 # there the port is timed like any other input.
-set kpc_tops {kpc_top kpc_top_pnr}
 if {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) in $kpc_tops} {
   set_false_path -from [get_ports rst_ni]
 }
