@@ -14,7 +14,7 @@ PYTHON     ?= python3
 
 VERILATOR_SIM_FLAGS := -f dv/scripts/verilator_sim.f -j $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr formal test test-unit test-ref test-top test-models tb clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr gate gate-smoke formal test test-unit test-ref test-top test-models tb clean
 
 all: lint test elab
 
@@ -80,11 +80,24 @@ formal:
 synth:
 	NUM_CORES=$(JOBS) bash syn/synth.sh $(BUILD)/synth
 
-## pnr: layout of the reduced top with the OpenROAD flow, checked at WC and BC
+## pnr: layout of the reduced top's units with the OpenROAD flow, checked at WC and BC
 PNR_CORES ?= 3
 
 pnr:
 	NUM_CORES=$(PNR_CORES) bash syn/pnr.sh $(BUILD)/pnr
+
+## gate, gate-smoke: the synthesized netlist of the reduced top in Icarus
+GATE_SYNTH   := $(BUILD)/gate_synth
+GATE_NETLIST ?= $(GATE_SYNTH)/kpc_top_pnr.v
+
+$(GATE_SYNTH)/kpc_top_pnr.v: $(shell cat $(RTL_F) 2>/dev/null) syn/kpc_top_pnr.sv syn/config.mk
+	KPC_FLOW_TARGET=synth NUM_CORES=$(JOBS) bash syn/pnr.sh $(GATE_SYNTH)
+
+gate: $(GATE_NETLIST)
+	bash dv/gate/run.sh $(GATE_NETLIST) $(BUILD)/gate reset
+
+gate-smoke: $(GATE_NETLIST)
+	bash dv/gate/run.sh $(GATE_NETLIST) $(BUILD)/gate smoke
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Kaimai-PCC gate-level simulation in Icarus
+set -euo pipefail
+
+netlist=$1
+out=$2
+mode=$3
+root=$(cd "$(dirname "$0")/../.." && pwd)
+: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+
+if [ ! -s "$netlist" ]; then
+  echo "gate: FAILED, no netlist at $netlist"
+  exit 1
+fi
+case $mode in
+  reset) plusargs=() ;;
+  smoke) plusargs=(+smoke) ;;
+  *)
+    echo "gate: FAILED, unknown mode $mode"
+    exit 1
+    ;;
+esac
+mkdir -p "$out"
+
+# Compile the netlist with the platform's cell models and the macro model
+echo "gate: compiling $netlist"
+models=("$cells"/*RVT*.v "$cells/empty.v")
+iverilog -g2012 -o "$out/sim_$mode" -s kpc_gate_tb \
+  "$root/dv/gate/kpc_gate_tb.sv" "$root/dv/gate/fakeram7_64x256.v" \
+  "$netlist" "${models[@]}" > "$out/compile_$mode.log" 2>&1 || {
+  echo "gate: FAILED, Icarus did not compile the netlist"
+  tail -n 30 "$out/compile_$mode.log"
+  exit 1
+}
+
+# Run and require the testbench's own verdict
+echo "gate: running ($mode), log in $out/sim_$mode.log"
+start=$(date +%s)
+set +e
+stdbuf -oL vvp -n "$out/sim_$mode" "${plusargs[@]}" 2>&1 | tee "$out/sim_$mode.log" | grep --line-buffered '^gate:'
+set -e
+echo "gate: simulation took $(($(date +%s) - start)) s"
+if ! grep -q '^gate: PASSED' "$out/sim_$mode.log" || grep -q '^gate: ERROR' "$out/sim_$mode.log"; then
+  echo "gate: FAILED"
+  exit 1
+fi
