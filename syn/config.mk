@@ -22,6 +22,11 @@ export VERILOG_DEFINES    = -D KPC_ASAP7
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# Allow the rail current reciprocal, a 256 x 32 constant table that Yosys
+# infers as a read-only memory and maps to logic. Writable arrays stay at or
+# below 4,096 bits on flops, and the sustained ring is a macro.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # Keep each unit a module of its own, down to the droop front end, so that
 # the timing report can name the unit of every cell and path
 export SYNTH_HIERARCHICAL      = 1
