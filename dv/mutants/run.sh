@@ -120,20 +120,32 @@ if [ -n "$only" ]; then
 fi
 rm -f "$out"/*.result
 
-# Run every catching test on the unchanged tree first
-echo "mutants: checking that each catching test passes without a fault"
-copy_tree "$out/base"
-base_fail=0
-while read -r spec; do
+# Run one catching test on the unchanged tree
+run_base() {
+  local spec=$1 tag
   tag=$(echo "$spec" | cut -d' ' -f1 | tr -c 'A-Za-z0-9\n' '_')
   if run_test "$out/base" "$spec" "$out/base_$tag.log"; then
     echo "mutants: base $spec passes"
   else
-    echo "mutants: FAILED, $spec fails without a fault, log $out/base_$tag.log"
-    base_fail=1
+    echo "mutants: base $spec FAILED without a fault, log $out/base_$tag.log"
+    touch "$out/base_failed"
   fi
-done < <(echo "$rows" | cut -f9 | sort -u)
-[ $base_fail -eq 0 ] || exit 1
+}
+export -f run_base
+
+# Run every catching test without a fault first, several at a time
+echo "mutants: checking that each catching test passes without a fault"
+rm -f "$out/base_failed"
+copy_tree "$out/base"
+if echo "$rows" | cut -f9 | grep -qE '^(top|model):'; then
+  (cd "$out/base" && make --no-print-directory tb BUILD="$out/base/build" JOBS="$jobs") > "$out/base_build.log" 2>&1 ||
+    { echo "mutants: FAILED, the testbench does not build without a fault, log $out/base_build.log"; exit 1; }
+fi
+echo "$rows" | cut -f9 | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'run_base "$0"'
+if [ -f "$out/base_failed" ]; then
+  echo "mutants: FAILED, a catching test fails without a fault"
+  exit 1
+fi
 
 # Run the rows, several at a time
 echo "$rows" | while IFS=$'\t' read -r id _ file line _ _ old new spec; do
