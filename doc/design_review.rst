@@ -89,7 +89,10 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        guarantees alone exceed the cap, with a domain oversubscription
        status.
      - ``pwr_alloc_domain_cap`` (12 W guarantee beside a 30 W tenant on a 20 W
-       and a 10 W domain cap), the DR-7 case of ``dv/unit/alloc``
+       and a 10 W domain cap, then a 10 W sustained limit that cuts both
+       guaranteed cores to a common 5.01 W with the oversubscription status),
+       the DR-7 and domain_top_range cases of ``dv/unit/alloc``, and
+       ``a_dom_sum`` of the allocator proof
    * - DR-8
      - Medium
      - A "code unchanged for N buckets" stuck rule faulted a healthy sensor
@@ -185,7 +188,9 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - ``slow_sust_tenant`` (the case as written, B's 8 W within 2 periods,
        moving average at or below the limit), the R-3 case of
        ``dv/unit/cur_lim``, the domain_sustained cases of ``dv/unit/alloc``,
-       ``slow_sustained`` and ``kpc_ref_selftest``
+       ``pwr_alloc_domain_cap`` (guarantees kept above a 10 W cap under the
+       default sustained limit and cut under a 10 W one), ``slow_sustained``
+       and ``kpc_ref_selftest``
    * - R-4
      - High
      - Socket limit 200 W. Partition 0 has 8 idle cores leaking 1 W each and
@@ -202,7 +207,9 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - ``pwr_idle_leak`` and ``pwr_idle_leak_unused`` (the case as written
        and with the leaking cores mapped to a partition not in use, socket
        within 2% after 20 periods, overshoot under 5%), the idle_leakage
-       cases of ``dv/unit/alloc``, ``kpc_ref_selftest``
+       cases of ``dv/unit/alloc``, ``pwr_alloc_random`` (random leakage
+       table, leakage reserved in 42 and 16 of 48 allocations),
+       ``kpc_ref_selftest``
    * - R-5
      - High
      - Stuck test 10 buckets and 2 W. A core idles at 1 W for 50 ms with a
@@ -215,7 +222,9 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        when the code changes. A stuck fault holds until the code changes.
      - ``slow_stuck_step`` (healthy sensor never faulted, frozen sensor
        faulted after 10 buckets, held at 1 W and cleared by a code change),
-       the load-step case of ``dv/unit/therm``, ``slow_stuck_sensor``
+       the load-step case of ``dv/unit/therm``, ``slow_stuck_sensor``,
+       ``cov_therm_raise`` (a frozen sensor under a 3 W step while another
+       domain's raise is open, fault not before 15 buckets)
    * - R-6
      - High
      - Wake level 2 slots, idle threshold 0.5 W. A thread at 15 slots draws
@@ -263,7 +272,9 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - ``slow_peak_current`` (socket current from the window powers over the
        domain voltages, never over the limit in two consecutive windows,
        under random traffic and sustained load, seeds 1 to 4),
-       ``dv/unit/cur_lim``
+       ``dv/unit/cur_lim``. Seed 2 still has one pair of consecutive socket
+       windows over the platform limit in 30 over-limit windows and is a
+       known failure
    * - R-9
      - Medium
      - With fewer than eight partitions built, a map entry naming a
@@ -273,9 +284,9 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - A core belongs to a partition only if its map entry is below both
        PARTS_IN_USE and the built number of partitions. Any other core gets
        budget 0, sets the map error status and has its power reserved.
-     - Allocator proof with the map unconstrained (``kpc_alloc prove``), the
+     - Allocator proof with the map unconstrained (``kpc_alloc`` tasks), the
        reduced-size build of ``dv/unit/alloc`` (2 partitions, 8 cores, map
-       entries up to 7)
+       entries up to 7), the reduced-build case of ``kpc_ref_selftest``
    * - R-10
      - Medium
      - The configuration unit decoded blocks with bare constants, several
