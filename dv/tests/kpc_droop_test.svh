@@ -367,6 +367,88 @@ class kpc_droop_wake_test extends kpc_droop_base;
     super.new(env, "kpc_droop_wake_test");
   endfunction
 
+  // First requesting position after p, wrapping
+  function int next_turn(int p, bit [3:0] pending);
+    for (int i = 1; i <= 4; i++) if (pending[(p + i) % 4]) return (p + i) % 4;
+    return -1;
+  endfunction
+
+  // Wake one lead core per domain, then the other three of its domain together
+  task automatic wake_after_lead(int unsigned stagger, int unsigned wake);
+    longint unsigned first_rise[MaxCores];
+    disp_t last[MaxCores];
+    longint unsigned t0;
+    bit all_full, all_idle;
+    int unsigned n = 0;
+
+    // Send every core idle
+    wr(RegStaggerInterval, stagger);
+    env.set_activity(0, MaxCores - 1, 0.0);
+    do begin
+      env.wait_cycles(1);
+      n++;
+      all_idle = 1'b1;
+      foreach (env.vif.core_out[c]) if (env.vif.core_out[c].dispatch != disp_t'(wake)) all_idle = 1'b0;
+    end while (!all_idle && n < 3000);
+    check(all_idle, "not every core back at the wake level within 3,000 cycles");
+    progress($sformatf("all cores idle, stagger %0d", stagger));
+
+    // Wake the lead at position d % 4 of every domain
+    foreach (first_rise[c]) begin
+      first_rise[c] = 0;
+      last[c] = disp_t'(wake);
+    end
+    for (int d = 0; d < MaxDomains; d++) env.set_activity(4 * d + d % 4, 4 * d + d % 4, 1.0);
+    t0 = env.vif.cycle;
+
+    // Release the other three of a domain as soon as its lead is granted
+    do begin
+      @(posedge env.vif.clk);
+      all_full = 1'b1;
+      foreach (env.vif.core_out[c]) begin
+        disp_t v = env.vif.core_out[c].dispatch;
+        if (v != last[c]) begin
+          check(v == last[c] + 1, $sformatf("core %0d dispatch %0d after %0d", c, v, last[c]));
+          if (first_rise[c] == 0) begin
+            first_rise[c] = env.vif.cycle;
+            if (c % 4 == (c / 4) % 4) begin
+              for (int k = 0; k < 4; k++) if (k != c % 4) env.set_activity(c - c % 4 + k, c - c % 4 + k, 1.0);
+            end
+          end
+          last[c] = v;
+        end
+        if (v != 15) all_full = 1'b0;
+      end
+    end while (!all_full && env.vif.cycle < t0 + longint'(6 * stagger + 4000));
+    check(all_full, $sformatf("not every core reached dispatch 15 within %0d cycles", 6 * stagger + 4000));
+
+    // Grants follow the round-robin order from the lead's position
+    for (int d = 0; d < MaxDomains; d++) begin
+      int p = d % 4;
+      bit [3:0] pending = 4'hF & ~(4'h1 << p);
+      int order[$];
+      longint unsigned prev = first_rise[4*d+p];
+      for (int k = 0; k < 4; k++) if (pending[k]) order.push_back(k);
+      order.sort() with (first_rise[4*d+item]);
+      for (int i = 0; i < 3; i++) begin
+        int expect_pos = next_turn(p, pending);
+        longint unsigned t = first_rise[4*d+order[i]];
+        check(order[i] == expect_pos,
+              $sformatf("domain %0d: turn %0d after the lead at %0d went to position %0d, expected %0d", d, i + 1,
+                        d % 4, order[i], expect_pos));
+        check(t >= prev + longint'(stagger),
+              $sformatf("domain %0d: position %0d started %0d cycles after the previous turn, stagger %0d", d,
+                        order[i], int'(t - prev), stagger));
+        pending[expect_pos] = 1'b0;
+        p = expect_pos;
+        prev = t;
+      end
+      progress($sformatf("domain %0d lead %0d at +%0d, then %0d +%0d, %0d +%0d, %0d +%0d", d, d % 4,
+                         int'(first_rise[4*d+d%4] - t0), order[0], int'(first_rise[4*d+order[0]] - t0), order[1],
+                         int'(first_rise[4*d+order[1]] - t0), order[2], int'(first_rise[4*d+order[2]] - t0)));
+    end
+  endtask
+
   virtual task run();
     int unsigned ramp = 20, stagger = 50, wake = 4;
     longint unsigned first_rise[MaxCores];
@@ -429,6 +511,10 @@ class kpc_droop_wake_test extends kpc_droop_base;
       progress($sformatf("domain %0d wake ramps start at +%0d +%0d +%0d +%0d", d, int'(t[0] - t0), int'(t[1] - t0),
                          int'(t[2] - t0), int'(t[3] - t0)));
     end
+
+    // Contended turns after a lead at each position
+    progress("lead core per domain, then the rest of the domain");
+    wake_after_lead(1500, wake);
   endtask
 endclass
 
