@@ -401,7 +401,7 @@ class kpc_droop_wake_test extends kpc_droop_base;
     for (int d = 0; d < MaxDomains; d++) env.set_activity(4 * d + d % 4, 4 * d + d % 4, 1.0);
     t0 = env.vif.cycle;
 
-    // Release the other three of a domain as soon as its lead is granted
+    // Wake the other three of a domain once its lead is granted
     do begin
       @(posedge env.vif.clk);
       all_full = 1'b1;
@@ -422,7 +422,7 @@ class kpc_droop_wake_test extends kpc_droop_base;
     end while (!all_full && env.vif.cycle < t0 + longint'(6 * stagger + 4000));
     check(all_full, $sformatf("not every core reached dispatch 15 within %0d cycles", 6 * stagger + 4000));
 
-    // Grants follow the round-robin order from the lead's position
+    // Check the round-robin order from the lead
     for (int d = 0; d < MaxDomains; d++) begin
       int p = d % 4;
       bit [3:0] pending = 4'hF & ~(4'h1 << p);

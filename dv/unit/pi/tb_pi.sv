@@ -238,6 +238,12 @@ module tb_pi;
         tick.window = (t % WindowCycles) == WindowCycles - 1;
         tick.period = t == WindowCycles * PeriodWindows - 1;
         @(negedge clk);
+
+        // Check that guard_en low restores every cap without waiting for a window
+        if (k == 16 && t == 0) begin
+          for (int c = 0; c < NC; c++)
+          expect_eq(guard_cap[c], 15, $sformatf("budget drop core %0d guard cap after guard_en low", c));
+        end
         if (ratio_valid) begin
           expect_eq(part_ratio[0], exp_ratio[k], $sformatf("budget drop period %0d ratio", k));
           expect_eq(dom_ratio[0], exp_ratio[k], $sformatf("budget drop period %0d domain", k));
@@ -246,7 +252,7 @@ module tb_pi;
         end
       end
       // Guard steps down one per window to its minimum of 1
-      if (k == 13) begin
+      if (k == 13 || k == 15) begin
         for (int c = 0; c < 4; c++) expect_eq(guard_cap[c], 1, "budget drop guard at minimum");
       end
     end
