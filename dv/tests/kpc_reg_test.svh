@@ -228,6 +228,16 @@ class kpc_reg_test extends kpc_test_base;
     end
   endtask
 
+  // CTRL enables other than DVFS_EN
+  task automatic check_ctrl_enables();
+    logic [31:0] values[4] = '{32'h8, 32'hB, 32'h3, 32'h0};
+    progress("CTRL droop, capping and guard enables");
+    foreach (values[i]) begin
+      wr_l(RegCtrl, values[i]);
+      rd_check(RegCtrl, values[i], $sformatf("CTRL after writing 0x%0h", values[i]));
+    end
+  endtask
+
   // V/F table and DVFS enable rules
   task automatic check_dvfs_rules();
     logic [31:0] data;
@@ -419,6 +429,7 @@ class kpc_reg_test extends kpc_test_base;
     check_shadows();
     second_boundary = env.release_cycle + 39999 + 4000;
     check_firewall();
+    check_ctrl_enables();
     check_dvfs_rules();
     while (env.vif.cycle + 200 > second_boundary) second_boundary += 4000;
     check_w1c(second_boundary);
