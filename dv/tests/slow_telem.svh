@@ -112,6 +112,20 @@ class slow_telem extends slow_test_base;
           ));
   endtask
 
+  // Read counter i while the window update runs and accept the whole old or new value
+  task automatic check_counter_in_update(int unsigned i, int unsigned offset);
+    logic [31:0] v;
+    longint unsigned ws;
+    bit ok = 1'b0;
+    while (((env.vif.cycle - w0) % window) != offset) @(posedge env.vif.clk);
+    ws = w0 + ((env.vif.cycle - w0) / window) * window;
+    rd(counter_addr(i), v);
+    for (int sh = -3; sh <= 3; sh++)
+      if (longint'(v) == count_upto(i, ws - window + i + sh) || longint'(v) == count_upto(i, ws + i + sh)) ok = 1'b1;
+    check(ok, $sformatf("counter %0d read %0d cycles after the strobe at %0d = %0d, old %0d, new %0d", i, offset,
+                        ws, v, count_upto(i, ws - window + i), count_upto(i, ws + i)));
+  endtask
+
   // Read one partition energy in the middle of a window and compare with the model sum
   task automatic check_energy(int unsigned p, longint unsigned e_base[MaxParts],
                               longint unsigned t_base, bit first, output longint unsigned e_now,
@@ -213,6 +227,10 @@ class slow_telem extends slow_test_base;
     join
     for (int c = 24; c < 32; c++) check_counter(32 + c, "dispatch-limited cycles, domains 6 and 7");
     for (int i = 112; i < 128; i += 5) check_counter(i, "unused index", 0);
+
+    // Read counters while the window update holds the array port
+    progress("counter reads during the window update");
+    for (int n = 0; n < 12; n++) check_counter_in_update(32 + $urandom_range(0, 31), $urandom_range(3, 110));
 
     // Held conditions count every cycle of a window
     begin
