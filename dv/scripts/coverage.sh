@@ -17,8 +17,9 @@ out=$build/coverage
 mkdir -p "$out" "$top_out" "$unit_out"
 status=0
 
+# Match a known failure by name, or by name and seed
 is_known() {
-  [ -f "$known" ] && grep -qE "^$1([[:space:]]|$)" "$known"
+  [ -f "$known" ] && grep -qE "^$1(/${2:-none})?([[:space:]]|$)" "$known"
 }
 
 # Refuse a testbench built without coverage
@@ -42,7 +43,7 @@ stale_units=()
 for script in dv/unit/*/run.sh; do
   unit=$(basename "$(dirname "$script")")
   dir=$unit_out/$unit
-  oldest=$(ls -tr "$dir"/*.cov.dat 2> /dev/null | head -n 1)
+  oldest=$(find "$dir" -name '*.cov.dat' -printf '%T@ %p\n' 2> /dev/null | sort -n | head -n 1 | cut -d' ' -f2-)
   if [ -z "$oldest" ] || [ ! -f "$unit_out/$unit.result" ] ||
     [ -n "$(find rtl dv/unit dv/scripts/unit_tb.sh dv/scripts/verilator_sim.f dv/scripts/verilator_cov.f \
       dv/coverage/tb_off.vlt -newer "$oldest" -type f -print -quit)" ]; then
@@ -72,7 +73,7 @@ manifest=$out/manifest.txt
   echo "# kind name data-file state"
   while read -r name seed _; do
     state=run
-    is_known "$name" && state=known
+    is_known "$name" "$seed" && state=known
     echo "top ${name}_${seed} $top_out/${name}_${seed}.cov.dat $state"
   done < <(grep -vE '^[[:space:]]*(#|$)' "$list")
   for script in dv/unit/*/run.sh; do
@@ -80,11 +81,10 @@ manifest=$out/manifest.txt
     state=run
     is_known "unit_$unit" && state=known
     found=0
-    for dat in "$unit_out/$unit"/*.cov.dat; do
-      [ -f "$dat" ] || continue
+    while read -r dat; do
       echo "unit $unit $dat $state"
       found=1
-    done
+    done < <(find "$unit_out/$unit" -name '*.cov.dat' 2> /dev/null | sort)
     [ $found -eq 1 ] || echo "unit $unit $unit_out/$unit/none.cov.dat $state"
   done
 } > "$manifest"
