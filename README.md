@@ -120,10 +120,10 @@ reset timebase unless the test says otherwise.
 | Allocation time | 2,000 cycles | 1,024 cycles worst | `make test-top` (`pwr_alloc_latency`) |
 | Guarantee returned | within 2 control periods | 1 period, every policy | `make test-top` (`pwr_alloc_return`) |
 | Guarantee returned after another tenant's sustained burst | within 2 control periods | 0 of 6 allocations short, least 8.000 W of 8 W, moving average 19.88 A against 20 A | `make test-top` (`slow_sust_tenant`) |
-| Settling after a workload step | within 2% in 20 periods, overshoot under 5% | 5 periods, 1.02% (step down); 3 periods, 0.99% (step up) | `make test-top` (`pwr_loop_settle`, `pwr_loop_settle_up`) |
+| Settling after a workload step | within 2% in 20 periods, overshoot under 5% | 5 periods, 0.34% (step down); 3 periods, 0.92% (step up) | `make test-top` (`pwr_loop_settle`, `pwr_loop_settle_up`) |
 | Settling with 8 W of idle leakage | within 2% of 200 W | 0.28% worst excess, 0.42% with the cores on a partition not in use | `make test-top` (`pwr_idle_leak`, `pwr_idle_leak_unused`) |
 | Over-budget partition under the guard | within budget, guard released within 20 periods | released after 3 periods | `make test-top` (`pwr_guard_release`) |
-| PI loop against the SciPy simulation | within 1% | @PI_SCIPY@ of the limit worst | `make test` (`pwr_pi_scipy`, `dv/scripts/pi_scipy.py`) |
+| PI loop against the SciPy simulation | within 1% | 0.020% of the limit worst, the same ratio set at all 40 publishes | `make test` (`pwr_pi_scipy`, `dv/scripts/pi_scipy.py`) |
 | Estimation against the NumPy model | below 0.5% of full scale | 0.0037% of full scale worst, table corners included | `make test` (`pwr_est_trace`, `dv/scripts/est_numpy.py`) |
 | Estimates after simultaneous strobes of all 32 cores | within 140 cycles | 136 cycles worst, no overrun at one strobe per 160 cycles | `make test-top` (`pwr_est_latency`) |
 | Idle core held at wake level 2 | leaves idle | back at 15 slots after 1,715 cycles (bound 2,228), wake level 0 refused | `make test-top` (`kpc_idle_wake`) |
@@ -136,13 +136,15 @@ reset timebase unless the test says otherwise.
 | PROCHOT during a raise, silent regulator | floor reached | 159 cycles (bound from the specification 315) | `make test-top` (`slow_floor_silent_vr`) |
 | Voltage never below the V/F minimum | every cycle | 0 violations, monitor armed in every cycle including table changes between disable and enable | `make test-top` (`slow_dvfs_storm`, `slow_vf_reenable`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
-| Line coverage | 90% | @COV_LINE@ | `make coverage` |
-| Branch coverage | 90% | @COV_BRANCH@ | `make coverage` |
-| Test plan cover bins | every bin hit or excluded with a reason | @COV_BINS@ | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most 2) | @MUTANTS@ | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | @SYNTH@ | `make synth` |
+| Line coverage | 90% | 99.1% (631 of 637 points), every unit 95% or more, 22 points excluded with reasons | `make coverage` |
+| Branch coverage | 90% | 98.4% (930 of 945), every unit 95.3% or more | `make coverage` |
+| Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
+| Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with reasons, 0 survivors | `make mutants` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +859.1 ps worst setup slack (current limiter, sustained cap path), 0 of 85,306 endpoints violating, 391,797 cells | `make synth` |
 
-@CI_TIME@
+`bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
+clean clone in 65 minutes on the 8-core build machine while other layout
+jobs ran at low priority: 23 minutes of tests, 10 of formal and 31 of mutants.
 
 ### Formal
 
@@ -163,7 +165,46 @@ Cells, flops and area per unit from `make synth` at full size (ASAP7 cells,
 before placement). The "before" column is the design before this release's
 area work and review fixes, the "after" column the design as it stands.
 
-@AREA@
+| Unit | Cells before | Cells after | Flops before | Flops after | Area after (um2) |
+| --- | ---: | ---: | ---: | ---: | ---: |
+| alloc | 79,650 | 74,907 | 10,717 | 9,982 | 9,811.2 |
+| cfg | 59,007 | 54,576 | 7,844 | 7,818 | 6,833.3 |
+| cur_lim | 24,070 | 30,569 | 2,653 | 2,522 | 3,833.0 |
+| droop_fe | 23,616 | 25,376 | 2,304 | 2,304 | 3,501.5 |
+| droop_resp | 12,428 | 12,780 | 1,074 | 1,074 | 1,537.6 |
+| dvfs_seq | 24,465 | 35,965 | 665 | 1,162 | 3,728.2 |
+| pi | 19,231 | 19,179 | 845 | 845 | 2,216.5 |
+| pwr_est | 88,081 | 78,859 | 14,067 | 14,228 | 11,473.7 |
+| ramp_lim | 12,242 | 10,616 | 976 | 976 | 1,332.7 |
+| telem | 14,273 | 14,860 | 2,489 | 2,489 | 2,146.5 |
+| therm | 12,212 | 12,930 | 1,764 | 1,796 | 1,672.7 |
+| kpc_ram_sp (wrapper) | 20,882 | 21,099 | 4,224 | 4,224 | 4,556.7 |
+| kpc_rst_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
+| kpc_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
+| kpc_top (glue) | 72 | 77 | 0 | 0 | 7.4 |
+| **Total** | 390,233 | 391,797 | 49,626 | 49,424 | 52,652.5 |
+
+The area cuts took 4,700 cells out of the allocator (a streamed search and one
+shared multiplier), 4,400 out of the configuration unit (byte strobes on the
+flop enables, no period multiplier) and 9,200 out of the estimator (one
+leakage row read per cycle, one period-sum write port, the idle test on the
+captured limit). The review fixes added about the same back: the active V/F
+table and its checks at enable in the sequencer (11,500) and the exact rail
+currents with their reciprocal table in the current limiter (6,500). The
+total therefore stays near 392,000 cells, about four times the architecture's
+estimate of 100,000. What stays large, and why:
+
+- The estimator's 8,192 capture flops and their one-hot read, because all 32
+  cores can strobe in one cycle.
+- The 32 droop front ends (25,400 cells), one 63-tap majority and ones count
+  per core.
+- The configuration unit's tables (4,321 flops) and its read multiplexer,
+  every readable bit being one multiplexer input, and the leakage table being
+  read by the estimator every cycle.
+- The allocator's per-core claim, part and budget arrays (2,560 flops) and the
+  four-lane core search that the 1,024-cycle allocation time needs.
+- The telemetry counter array of exactly 4,096 bits, which `kpc_ram_sp` maps
+  to flops because only arrays over 4,096 bits go to a macro (21,100 cells).
 
 ### Layout
 
@@ -173,15 +214,93 @@ event, `syn/kpc_top_pnr.sv`) synthesizes to 138,672 cells, far beyond the
 that top once and lays out each unit on its own from one config and one SDC.
 At this size the sustained ring is on flops, so the ring macro is not placed.
 
-@PNR@
+| Unit | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
+| --- | ---: | --- | --- | --- |
+| kpc_droop_fe | 1,254 | +990.01 / +41.62 | +1240.62 / +17.99 | pass |
+| kpc_droop_resp | 1,734 | +889.97 / +38.99 | +1376.32 / +10.43 | pass (earlier SDC revision, port delays from the ideal clock) |
+| kpc_ramp_lim | 1,248 | +1006.50 / +25.86 | +1526.18 / +11.85 | pass |
+| kpc_therm | 2,222 | +1063.03 / +36.20 | +1550.34 / +11.47 | pass |
+| kpc_cur_lim_sock | 1,710 | +1223.62 / +28.52 | +1614.98 / +10.57 | pass |
+| kpc_alloc | 18,780 synthesized | | | stops at clock-tree hold repair after two attempts, best hold +4.72 ps before the flow's buffer limit |
+| kpc_dvfs_fsm | 3,058 synthesized | | | stopped in detailed route (1,180 violations after the first pass) |
+
+Every passing run has all nets routed, no router DRC violation and no
+negative slack at either corner, read by `syn/pnr_check.py`. These runs were
+made on the RTL before this release's review fixes. On the current RTL the
+sustained current limit and telemetry stop at clock-tree hold repair in the
+same way as the allocator (the flow's buffer limit after about 3,900 and
+4,800 hold buffers). The rail current limit, PI loops, estimator and
+configuration unit have no finished layout.
+
+The reduced top's synthesized netlist passes `make gate` (0 cycles with an
+unknown control output in the 200 cycles after a reset from X) and
+`make gate-smoke` (identification and register reads, stretch level 3
+within 3 cycles of the droop code, dispatch held at 15 in the reset stretch
+action), both on the current RTL.
 
 ## Release status
 
-This is not release 1.0. @RELEASE@
+This is not release 1.0. Every feature is built and no known data
+corruption or hang is open, but a release also needs `make pnr` to pass, and
+it does not. The first known issue says what is missing there, and the second
+gives the missed socket-current target.
 
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-@KNOWN@
+- `make pnr` does not pass. Five units are laid out clean at both corners.
+  The allocator stops at clock-tree hold repair after two attempts (best hold
+  slack +4.72 ps, then the flow's buffer limit while it repairs towards its
+  15 ps margin), and the sustained current limit and telemetry stop the same
+  way. The sequencer FSM was stopped in detailed route, and the rail current
+  limit, PI loops, estimator and configuration unit have no finished layout. The whole top at its smallest
+  legal size is 138,672 cells, beyond what the flow routes here.
+- Under sustained load with every rail below its own limit, the socket
+  current exceeded the platform current limit in one pair of consecutive
+  windows out of 30 over-limit windows (`slow_peak_current` seed 2, a known
+  failure), although each over-limit window is throttled by its end.
+- The whole of `.ci/run` is expected to take well over an hour on a 2-core
+  machine, against a target of under an hour. `make test` with coverage took
+  44 CPU-minutes and `make formal` about 23, and the mutant stage rebuilds the
+  coverage-instrumented top-level testbench for each top-level row, whose
+  largest generated C++ file changes with any RTL change.
+- The design is 391,797 cells, about four times the architecture's estimate
+  of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work of
+  this release was offset by the review fixes; see Area.
+- The telemetry counter array (exactly 4,096 bits) is on flops at every size,
+  about 21,000 cells, because `kpc_ram_sp` maps only arrays over 4,096 bits
+  to a macro. The layout size has one domain, so no layout places the
+  sustained-ring macro.
+- Mutants M15 and M21 are waived (reasons in `dv/mutants/waivers.txt`). M21
+  is equivalent in Verilator only, because Verilator maps an out-of-range
+  write onto element 0. M15 acts only on a period boundary while the
+  allocator is busy, which the specification excludes; no equivalence proof
+  was run for it.
+- Verilator 5.052 does not count the line points of if-chain arms that return
+  from a function, so the firewall and clamp functions show a few missed line
+  points, and saturation, negative-difference and age-saturation branches of
+  the allocator, current limiter, PI, sequencer and telemetry are not reached
+  by any test.
+- The sustained-limit power that keeps guaranteed parts whole is 0 until the
+  first cap of the domain is computed, so in the first bucket after reset a
+  domain cap can still cut guaranteed parts.
+- `make gate-smoke` applies its droop step in the reset stretch action,
+  because a new action takes effect at the first period boundary (cycle
+  39,999), hours away at the Icarus speed of the netlist. The throttle
+  action is not exercised at gate level.
+- `make synth` times data pins only. Recovery and removal checks and the
+  paths from the synchronized reset, which also gates the AXI readies, are
+  left to the layout flow, because the reset net is unbuffered before
+  placement. Hold is not checked before clock tree synthesis.
+- After a reset each domain waits until the regulator and clock acknowledges
+  have been low for HS_TIMEOUT cycles before its first handshake, so a peer
+  that completes a request cut by the reset is not taken for the new one. A
+  peer that completes such a request later than that can still be mistaken
+  for the resynchronization acknowledge. The specification requires peers to
+  abandon a request whose req falls first.
+- The unit testbenches of the current limiter, thermal unit, PI loops,
+  sequencer, droop path and estimator were written with their models by the
+  designers of those units, not by an independent verifier. The top-level
+  tests and the reference model are independent.
