@@ -105,10 +105,12 @@ synth:
 	NUM_CORES=$(JOBS) bash syn/synth.sh $(BUILD)/synth
 
 ## pnr: layout of the reduced top's units with the OpenROAD flow, checked at WC and BC
-PNR_CORES ?= 3
+## PNR_CORES threads per unit, PNR_JOBS units at a time
+PNR_CORES ?= 2
+PNR_JOBS  ?= 4
 
 pnr:
-	NUM_CORES=$(PNR_CORES) bash syn/pnr.sh $(BUILD)/pnr
+	NUM_CORES=$(PNR_CORES) KPC_PNR_JOBS=$(PNR_JOBS) bash syn/pnr.sh $(BUILD)/pnr
 
 ## gate, gate-smoke: the synthesized netlist of the reduced top in Icarus
 GATE_SYNTH   := $(BUILD)/gate_synth

@@ -49,7 +49,8 @@ KPC_LAYOUT ?= 0
 ifeq ($(KPC_LAYOUT),1)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
-# Repair hold to a small positive margin, so that routing detours at the fast
-# corner do not leave a few picoseconds of negative hold slack
-export HOLD_SLACK_MARGIN = 15
+# Repair hold to zero slack. The constraints already carry 50 ps of clock
+# uncertainty on hold checks; a further margin made the repair buffer nearly
+# every enable flop and stop at the flow's buffer limit.
+export HOLD_SLACK_MARGIN = 0
 endif

@@ -5,6 +5,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-$root/build/pnr}")
 num_cores=${NUM_CORES:-3}
+jobs=${KPC_PNR_JOBS:-1}
 flow_target=${KPC_FLOW_TARGET:-all}
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
 export TMPDIR=${TMPDIR:-/tmp}
@@ -56,10 +57,14 @@ if [ "$flow_target" = synth ]; then
   exit 0
 fi
 
-# Lay out each unit from the same configuration and constraints
+# Lay out each unit from the same configuration and constraints, KPC_PNR_JOBS
+# units at a time, each on NUM_CORES threads
+echo "pnr: laying out ${#units[@]} units, $jobs at a time"
+printf "%s\n" "${units[@]}" |
+  NUM_CORES=$num_cores xargs -P "$jobs" -I{} bash "$root/syn/pnr_unit.sh" "$out" {} || true
 failed=()
 for unit in "${units[@]}"; do
-  if ! NUM_CORES=$num_cores bash "$root/syn/pnr_unit.sh" "$out" "$unit"; then
+  if ! grep -q "PASSED" "$out/units/$unit/check.log" 2>/dev/null; then
     failed+=("$unit")
   fi
 done
