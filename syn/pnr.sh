@@ -10,11 +10,12 @@ flow_target=${KPC_FLOW_TARGET:-all}
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
 export TMPDIR=${TMPDIR:-/tmp}
 
-# Units of kpc_top_pnr that synthesis keeps as modules. kpc_cur_lim and
-# kpc_dvfs_seq are thin and dissolve into the top, so their parts are listed.
-default_units="kpc_droop_fe kpc_droop_resp kpc_ramp_lim kpc_therm kpc_dvfs_fsm
+# Units of kpc_top_pnr that synthesis keeps as modules, each laid out with
+# the modules below it. kpc_cur_lim and kpc_cfg are thin and dissolve into
+# the top, so their parts are listed.
+default_units="kpc_droop_fe kpc_droop_resp kpc_ramp_lim kpc_therm kpc_dvfs_seq
   kpc_cur_lim_sock kpc_cur_lim_rail kpc_pi kpc_cur_lim_sust kpc_alloc kpc_telem
-  kpc_pwr_est kpc_cfg"
+  kpc_pwr_est kpc_cfg_axi kpc_cfg_decode kpc_cfg_regs kpc_cfg_tables kpc_cfg_read"
 read -r -a units <<< "$(echo ${KPC_PNR_UNITS:-$default_units})"
 
 synth_dir=$out/synth
