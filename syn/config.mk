@@ -48,6 +48,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 KPC_LAYOUT ?= 0
 ifeq ($(KPC_LAYOUT),1)
 export CORE_UTILIZATION = 45
+# The read path takes every register's value in and is pin-limited, so its
+# die is sized for its 1,179 pins rather than for its cells
+ifeq ($(DESIGN_NAME),kpc_cfg_read)
+export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY    = 0.60
 # Repair hold to zero slack. The constraints already carry 50 ps of clock
 # uncertainty on hold checks; a further margin made the repair buffer nearly

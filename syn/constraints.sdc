@@ -2,7 +2,14 @@
 
 # Clock, in picoseconds
 set clk_period 2500
-create_clock -name clk -period $clk_period [get_ports clk_i]
+set clk_port [get_ports -quiet clk_i]
+if {[llength $clk_port]} {
+  create_clock -name clk -period $clk_period $clk_port
+} else {
+  # A combinational unit laid out alone has no clock port. Its ports are
+  # timed against a virtual clock of the same period instead.
+  create_clock -name clk -period $clk_period
+}
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Port delays, a fifth of the period spent outside the block
@@ -17,7 +24,8 @@ set out_min 0
 # delay of the tree once the clock is propagated.
 set kpc_tops {kpc_top kpc_top_pnr}
 set port_reference {}
-if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ni $kpc_tops} {
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ni $kpc_tops
+    && [llength $clk_port]} {
   set port_reference [list -reference_pin [lindex [all_registers -clock_pins] 0]]
 }
 set_input_delay -clock clk -max $in_max {*}$port_reference [all_inputs -no_clocks]
