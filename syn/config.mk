@@ -48,14 +48,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 KPC_LAYOUT ?= 0
 ifeq ($(KPC_LAYOUT),1)
 export CORE_UTILIZATION = 45
-# The read path takes every register's value in and is pin-limited, so its
-# die is sized for its 1,179 pins rather than for its cells
+# The register read path and the estimator take whole tables in at their
+# ports, so their dies are sized for their pins rather than for their cells
 ifeq ($(DESIGN_NAME),kpc_cfg_read)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 20
+endif
+ifeq ($(DESIGN_NAME),kpc_pwr_est)
+export CORE_UTILIZATION = 15
 endif
 export PLACE_DENSITY    = 0.60
-# Repair hold to zero slack. The constraints already carry 50 ps of clock
-# uncertainty on hold checks; a further margin made the repair buffer nearly
-# every enable flop and stop at the flow's buffer limit.
-export HOLD_SLACK_MARGIN = 0
+# Repair hold to a small positive margin, so that detailed routing does not
+# leave a few picoseconds of negative hold slack on a repaired path
+export HOLD_SLACK_MARGIN = 5
 endif

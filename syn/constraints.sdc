@@ -10,7 +10,11 @@ if {[llength $clk_port]} {
   # timed against a virtual clock of the same period instead.
   create_clock -name clk -period $clk_period
 }
-set_clock_uncertainty 50 [get_clocks clk]
+# Setup carries cycle jitter and, before the tree is built, skew. Hold compares
+# an edge with itself, so jitter drops out and 20 ps covers variation on the
+# propagated tree.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port delays, a fifth of the period spent outside the block
 set in_max  [expr {0.2 * $clk_period}]
