@@ -12,10 +12,12 @@ export TMPDIR=${TMPDIR:-/tmp}
 
 # Units of kpc_top_pnr that synthesis keeps as modules, each laid out with
 # the modules below it. kpc_cur_lim and kpc_cfg are thin and dissolve into
-# the top, so their parts are listed.
-default_units="kpc_droop_fe kpc_droop_resp kpc_ramp_lim kpc_therm kpc_dvfs_seq
-  kpc_cur_lim_sock kpc_cur_lim_rail kpc_pi kpc_cur_lim_sust kpc_alloc kpc_telem
-  kpc_pwr_est kpc_cfg_axi kpc_cfg_decode kpc_cfg_regs kpc_cfg_tables kpc_cfg_read"
+# the top, so their parts are listed. The largest come first, so that they
+# start first when fewer jobs than units run at a time.
+default_units="kpc_pwr_est kpc_telem kpc_cur_lim_sust kpc_alloc kpc_cfg_tables
+  kpc_cur_lim_rail kpc_dvfs_seq kpc_pi kpc_cfg_regs kpc_cfg_read kpc_therm
+  kpc_droop_resp kpc_ramp_lim kpc_droop_fe kpc_cur_lim_sock kpc_cfg_axi
+  kpc_cfg_decode"
 read -r -a units <<< "$(echo ${KPC_PNR_UNITS:-$default_units})"
 
 synth_dir=$out/synth
@@ -56,6 +58,32 @@ fi
 if [ "$flow_target" = synth ]; then
   echo "pnr: netlist in $netlist"
   exit 0
+fi
+
+# Cut every unit out of the top in one pass, since one Yosys run per unit
+# would read the whole netlist once each, at the same time
+echo "pnr: cutting ${#units[@]} units out of the top"
+rm -rf "$out/cut"
+mkdir -p "$out/cut"
+{
+  echo "read_verilog $netlist"
+  echo "design -save top"
+  for unit in "${units[@]}"; do
+    # The first instance stands for a unit that the top repeats
+    module=$(grep -o "^module \\\\$unit\\\$[^ ]*" "$netlist" | sed 's/^module \\//' | sort | head -n 1)
+    if [ -z "$module" ]; then
+      echo "pnr: FAILED, no module $unit in $netlist" >&2
+      exit 1
+    fi
+    echo "design -load top"
+    echo "hierarchy -top \\$module"
+    echo "rename \\$module $unit"
+    echo "write_verilog -noattr $out/cut/$unit.v"
+  done
+} > "$out/cut/cut.ys"
+if ! yosys -q -l "$out/cut/cut.log" -s "$out/cut/cut.ys" > /dev/null 2>&1; then
+  echo "pnr: FAILED, yosys could not cut the units out, see $out/cut/cut.log"
+  exit 1
 fi
 
 # Lay out each unit from the same configuration and constraints, KPC_PNR_JOBS

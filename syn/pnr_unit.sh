@@ -25,21 +25,27 @@ stop() {
   exit 1
 }
 
-# Cut the unit out of the synthesized top, under its own module name.
-# The first instance stands for a unit that the top repeats.
-module=$(grep -o "^module \\\\$unit\\\$[^ ]*" "$netlist" | sed 's/^module \\//' | sort | head -n 1)
-if [ -z "$module" ]; then
-  stop "no module $unit in $netlist"
-fi
-echo "pnr $unit: cutting $module out of the top"
-cat > "$dir/extract.ys" <<YOSYS
+# Take the unit as pnr.sh cut it out of the synthesized top, or cut it here
+cut=$out/cut/$unit.v
+if [ -s "$cut" ]; then
+  echo "pnr $unit: taking $cut"
+  cp "$cut" "$dir/$unit.v"
+else
+  # The first instance stands for a unit that the top repeats
+  module=$(grep -o "^module \\\\$unit\\\$[^ ]*" "$netlist" | sed 's/^module \\//' | sort | head -n 1)
+  if [ -z "$module" ]; then
+    stop "no module $unit in $netlist"
+  fi
+  echo "pnr $unit: cutting $module out of the top"
+  cat > "$dir/extract.ys" <<YOSYS
 read_verilog $netlist
 hierarchy -top \\$module
 rename \\$module $unit
 write_verilog -noattr $dir/$unit.v
 YOSYS
-if ! yosys -q -l "$dir/extract.log" -s "$dir/extract.ys" > /dev/null 2>&1; then
-  stop "yosys could not cut the unit out, see $dir/extract.log"
+  if ! yosys -q -l "$dir/extract.log" -s "$dir/extract.ys" > /dev/null 2>&1; then
+    stop "yosys could not cut the unit out, see $dir/extract.log"
+  fi
 fi
 
 # Floorplan to final report
