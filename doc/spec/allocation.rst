@@ -75,7 +75,8 @@ Ports
      - in
      - ``pwr_t``
      - Sustained current limit of domain d converted to power at its present
-       voltage, from the current limiter.
+       voltage, from the current limiter. Valid from a few cycles after
+       reset, independent of the buckets.
    * - ``busy_o``
      - out
      - ``logic``
@@ -348,6 +349,16 @@ parts give way only to the larger of the two, G = max(C, S), so one tenant's
 burst never takes another tenant's guarantee while the guarantees fit the
 rail's sustained limit. The surplus parts get what C leaves after the
 guaranteed parts.
+
+The rule is the same in every allocation, the first after reset included.
+The current limiter converts S from the SUST_LIMIT register and the present
+voltage code a few cycles after reset and keeps it current, while C stays at
+the domain's CAP_MAX until the first bucket's cap is computed (see Current
+limits, Limit power). The first allocations after reset therefore keep
+guarantees whole up to max(CAP_MAX, S). A change of SUST_LIMIT or of the
+voltage code between two caps moves S within ``Cfg.NumDomains`` + 1 cycles
+(9 at full size) and C only at the next bucket. Each allocation uses both
+inputs as they are in the cycle after its strobe.
 
 .. list-table::
    :header-rows: 1

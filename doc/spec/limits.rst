@@ -69,8 +69,9 @@ Ports
        the first cap is computed after reset.
    * - ``dom_sust_pwr_o[d]``
      - out
-     - Sustained current limit of domain ``d`` as power at the domain
-       voltage, 24 bits, 2^-10 W, rounded down. Updated with the cap. Reset 0.
+     - Sustained current limit of domain ``d`` as power at the present
+       domain voltage, 24 bits, 2^-10 W, rounded down. Refreshed every
+       ``Cfg.NumDomains`` cycles from reset on (see Limit power). Reset 0.
    * - ``dom_cur_o[d]``
      - out
      - Window current of domain ``d`` in the last window, 16 bits, 2^-6 A
@@ -270,8 +271,7 @@ computation of domain ``d`` starts in cycle ``a = c + 12 + 39*d`` and reads
        both
    * - ``sust_active_o[d]``
      - ``Q < L``
-   * - Visible on ``dom_cap_o[d]``, ``dom_sust_pwr_o[d]`` (``PL``) and
-       ``sust_active_o[d]``
+   * - Visible on ``dom_cap_o[d]`` and ``sust_active_o[d]``
      - from cycle ``a + 39 = s + 56 + 39*d``, held until the next bucket
 
 ``Q`` is the average current per window that the domain may draw in the
@@ -288,10 +288,9 @@ from the ring's headroom and is never stepped, so it cannot wind up or run
 past its clamps. ``sust_active_o`` is high when the newest ``w - 1`` buckets
 left less headroom than the limit, so that the next bucket is held below it.
 
-``dom_sust_pwr_o`` gives the allocator the power under which the sustained
-limit never clips a domain. ``PL`` is formed on the cap's multiplier while
-the divider runs, from the same ``L`` and ``v``, so it never lies below the
-cap. It is 0 after reset until the first cap of the domain is computed.
+``PL`` is formed on the cap's multiplier while the divider runs, from the
+same ``L`` and ``v`` as the allowance, so the cap never lies above the limit
+power of its own cycle ``a``.
 
 One restoring divider with a 32-bit dividend serves the caps (33 cycles per
 domain), so the last cap changes 324 cycles after the close. This schedule
@@ -302,6 +301,49 @@ so caps may skip buckets.
 
 After reset, and until its first cap is computed, ``dom_cap_o[d]`` follows
 ``dom_i[d].cap_max`` combinationally and ``sust_active_o[d]`` is 0.
+
+Limit power
+~~~~~~~~~~~
+
+``dom_sust_pwr_o[d]`` gives the allocator the power under which the
+sustained limit never clips domain ``d``, the sustained limit at the present
+voltage. It does not wait for a bucket. A two-stage pipeline beside the cap
+engine converts one domain per cycle, in index order and without a pause,
+starting with domain 0 in cycle 0, the first cycle after reset. Domain ``d``
+is therefore read in every cycle ``t`` with ``t mod ND = d``, where ``ND`` is
+``Cfg.NumDomains`` (8 at full size).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Value
+   * - Read in cycle ``t``
+     - ``L = dom_i[d].sust_limit`` and ``v = dom_state_i[d].vcode``
+   * - Limit power
+     - ``floor(L * v * 5242 / 65536)``, the same rounding as ``PL``
+   * - Visible on ``dom_sust_pwr_o[d]``
+     - from cycle ``t + 2`` to cycle ``t + ND + 1``
+   * - Before the first conversion
+     - 0, in cycles 0 to ``d + 1``
+
+Every domain carries its limit power from cycle ``ND + 1`` on, long before
+the first period strobe and therefore before the first allocation. A value
+seen in cycle ``t`` comes from the ``L`` and ``v`` of one cycle between
+``t - ND - 1`` and ``t - 2``, so it is exact whenever both have been steady
+over those cycles. A write of SUST_LIMIT or a new voltage code reaches
+``dom_sust_pwr_o`` within ``ND + 1`` cycles. The voltage code reads 255
+from reset until the sequencer's first voltage acknowledge, and the limit
+power follows it like any other code.
+
+The cap is not recomputed on such a change. It keeps the value of its last
+computation, clamped to the ``PL`` of its cycle ``a``, until the next bucket.
+After the voltage or the limit falls, the cap can therefore lie above
+``dom_sust_pwr_o`` for the rest of the bucket, and after a rise it lies
+further below it. The allocator keeps guarantees whole up to the larger of
+the two (see Budget allocation, Domain caps). The current drawn meanwhile
+enters the ring like any other and lowers the next allowances.
 
 The ring is a 64-word by 256-bit single-port RAM, one 32-bit bucket per
 domain in each word. The close writes the new word in cycle ``c`` and reads
@@ -338,6 +380,9 @@ Collisions
        and the next window's currents are added at least 200 cycles later
    * - ``sust_window`` written between closes
      - Takes effect at the next close, which restarts the ring
+   * - ``sust_limit`` or the voltage code changed between two caps
+     - ``dom_sust_pwr_o`` follows within ``ND + 1`` cycles. ``dom_cap_o``
+       and ``sust_active_o`` keep their values until the next bucket
 
 Assertions
 ----------
@@ -349,4 +394,6 @@ divider is never started while busy, that no window current arrives while a
 bucket is being closed, that the bucket leaving the
 running sum is never larger than the sum, that ``Q`` never exceeds ``L``,
 that every cap lies between ``cap_min`` and the lower of ``cap_max`` and
-``PL``, and that ``peak_thr_o`` is the OR of the rail and socket flags.
+``PL``, that ``dom_sust_pwr_o[d]`` is the exact limit power once ``L`` and
+``v`` of the domain have been steady for ``ND + 2`` cycles, and that
+``peak_thr_o`` is the OR of the rail and socket flags.
