@@ -99,6 +99,11 @@ module kpc_cur_lim_sust
   logic        [        ND-1:0] cap_valid_q;
   logic        [        ND-1:0] sust_q;
 
+  // Limit power refresh state
+  dom_idx_t                     conv_dom_q;
+  dom_idx_t                     conv_write_dom_q;
+  logic        [       QvW-1:0] conv_qv_q;
+
   logic                         close;
   logic                         restart;
   ring_count_t                  new_window;
@@ -124,6 +129,7 @@ module kpc_cur_lim_sust
   pwr_t                         cap_lo;
   pwr_t                         cap_hi;
   pwr_t                         cap_next;
+  raw_t                         conv_raw;
 
   // Accumulate each window's currents into the bucket, saturating
   for (genvar d = 0; d < ND; d++) begin : g_acc
@@ -297,7 +303,6 @@ module kpc_cur_lim_sust
       raw_q        <= '0;
       limit_pwr_q  <= '0;
       cap_q        <= '0;
-      sust_pwr_q   <= '0;
       cap_valid_q  <= '0;
       sust_q       <= '0;
     end else begin
@@ -347,7 +352,6 @@ module kpc_cur_lim_sust
         end
         CapWrite: begin
           cap_q[cap_dom_q]       <= cap_next;
-          sust_pwr_q[cap_dom_q]  <= limit_pwr_q;
           cap_valid_q[cap_dom_q] <= 1'b1;
           sust_q[cap_dom_q]      <= active_q;
           if (cap_dom_q != dom_idx_t'(ND - 1)) begin
@@ -364,6 +368,24 @@ module kpc_cur_lim_sust
         end
         default: cap_state_q <= CapIdle;
       endcase
+    end
+  end
+
+  // Convert each domain's limit to power at its present voltage, one domain
+  // per cycle, so the allocator has it from the first period on
+  assign conv_raw = raw_t'(conv_qv_q) * raw_t'(PwrPerCurCode);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conv_dom_q       <= '0;
+      conv_write_dom_q <= '0;
+      conv_qv_q        <= '0;
+      sust_pwr_q       <= '0;
+    end else begin
+      conv_dom_q                   <= (conv_dom_q == dom_idx_t'(ND - 1)) ? '0 : conv_dom_q + 1'b1;
+      conv_write_dom_q             <= conv_dom_q;
+      conv_qv_q                    <= QvW'(sust_limit_i[conv_dom_q]) * QvW'(vcode_i[conv_dom_q]);
+      sust_pwr_q[conv_write_dom_q] <= pwr_t'(conv_raw >> ScaleShift);
     end
   end
 
@@ -409,6 +431,39 @@ module kpc_cur_lim_sust
   a_cap_within_limit_power :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cap_state_q == CapWrite |-> raw_pwr <= limit_pwr_q);
+
+  // Count the cycles in which each domain's limit and code held still
+  localparam int unsigned SteadyW = unsigned'($clog2(ND + 3));
+  typedef logic [SteadyW-1:0] steady_t;
+
+  cur_t    [ND-1:0] past_limit_q;
+  vcode_t  [ND-1:0] past_vcode_q;
+  steady_t [ND-1:0] steady_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_limit_q <= '0;
+      past_vcode_q <= '0;
+      steady_q     <= '0;
+    end else begin
+      past_limit_q <= sust_limit_i;
+      past_vcode_q <= vcode_i;
+      for (int unsigned d = 0; d < ND; d++) begin
+        if (sust_limit_i[d] != past_limit_q[d] || vcode_i[d] != past_vcode_q[d]) begin
+          steady_q[d] <= '0;
+        end else if (steady_q[d] != steady_t'(ND + 2)) begin
+          steady_q[d] <= steady_q[d] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar d = 0; d < ND; d++) begin : g_steady
+    a_limit_power_steady :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        steady_q[d] >= steady_t'(ND + 1) |-> 64'(dom_sust_pwr_o[d])
+        == (64'(past_limit_q[d]) * 64'(past_vcode_q[d]) * 64'd5242) >> 16);
+  end
 `endif
 
 endmodule

@@ -17,7 +17,9 @@ The sustained limit sums each window's domain currents into 1 ms buckets,
 keeps the last 64 buckets of all eight domains in one single-port RAM, and
 once per bucket sets each domain's budget cap ``dom_cap_o[d]`` for the
 allocator from the headroom left in a moving window of 1 to 64 buckets,
-never above the sustained limit itself.
+never above the sustained limit itself. Beside the caps it gives the
+allocator each domain's sustained limit as power at the present voltage,
+refreshed every eight cycles from reset on.
 
 Every register of the unit is reset by the active-low asynchronous block
 reset, and the unit has no other reset. After reset every flag is 0, every

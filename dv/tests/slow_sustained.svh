@@ -47,10 +47,16 @@ class slow_sustained extends pwr_test_base;
   longint unsigned next_pl[MaxDomains];
   bit writing = 1'b0;
 
+  // Limit power of the register and code of each recent cycle, oldest first, and the
+  // cycles since the last register write
+  longint unsigned pl_hist[MaxDomains][$];
+  int unsigned quiet = 0;
+
   // Figures
   int unsigned
       caps_checked = 0, cycles_checked = 0, active_buckets = 0, clamp_min = 0, clamp_max = 0;
   int unsigned restarts = 0;
+  int unsigned sust_pwr_checked = 0;
   bit irq_seen = 1'b0;
 
   function new(kpc_env env);
@@ -175,6 +181,13 @@ class slow_sustained extends pwr_test_base;
       end
     end
 
+    // Limit power of this cycle's register and code
+    quiet = writing ? 0 : ((quiet < MaxDomains + 2) ? quiet + 1 : quiet);
+    foreach (pl_hist[d]) begin
+      pl_hist[d].push_back((sust_limit[d] * p.dom_state[d].vcode * 5242) >> 16);
+      if (pl_hist[d].size() > MaxDomains + 2) void'(pl_hist[d].pop_front());
+    end
+
     // Cap on the allocator input, every cycle outside register writes
     if (!writing)
       foreach (exp_cap[d]) begin
@@ -188,14 +201,22 @@ class slow_sustained extends pwr_test_base;
               want,
               have_cap[d] ? "" : " (CAP_MAX before the first cap)"
               ));
-        // Limit power is 0 until the domain's first cap
-        check(p.dom_sust_pwr[d] == pwr_t'(have_cap[d] ? exp_pl[d] : 0), $sformatf(
-              "cycle %0d: domain %0d sustained limit power %0d, expected %0d",
-              t,
-              d,
-              p.dom_sust_pwr[d],
-              have_cap[d] ? exp_pl[d] : 0
-              ));
+        // Limit power of the register and code of one cycle from t - 9 to t - 2, checked
+        // once the model's register copy has been right over those cycles
+        if (quiet >= MaxDomains + 2) begin
+          bit found = 1'b0;
+          for (int unsigned k = 0; k < MaxDomains; k++)
+          if (p.dom_sust_pwr[d] == pwr_t'(pl_hist[d][k])) found = 1'b1;
+          check(found, $sformatf(
+                "cycle %0d: domain %0d sustained limit power %0d, not that of any cycle from t - %0d to t - 2 (%0d at t - 2)",
+                t,
+                d,
+                p.dom_sust_pwr[d],
+                MaxDomains + 1,
+                pl_hist[d][MaxDomains-1]
+                ));
+          sust_pwr_checked++;
+        end
         if (have_cap[d]) begin
           longint unsigned top = (exp_hi[d] < exp_pl[d]) ? exp_hi[d] : exp_pl[d];
           check(seen >= ((exp_lo[d] < top) ? exp_lo[d] : top) && seen <= top, $sformatf(
@@ -405,6 +426,8 @@ class slow_sustained extends pwr_test_base;
              clamp_min,
              clamp_max
              ));
+    progress($sformatf("%0d domain-cycles of sustained limit power checked", sust_pwr_checked));
     check(clamp_min > 0 && clamp_max > 0, "a clamp was never exercised");
+    check(sust_pwr_checked > 0, "sustained limit power never checked");
   endtask
 endclass

@@ -15,6 +15,7 @@ package cur_lim_tb_pkg;
   localparam int CapStartDelay = 12;
   localparam int CapStep = 39;
   localparam int CapWriteDelay = 38;
+  localparam int SustPwrDelay = 2;
   localparam longint unsigned PwrPerCurCode = 5242;
 
   // Inputs of one cycle
@@ -45,7 +46,8 @@ package cur_lim_tb_pkg;
     EvClose,
     EvCapStart,
     EvCapWrite,
-    EvCapShow
+    EvCapShow,
+    EvSustShow
   } ev_kind_e;
 
   typedef struct {
@@ -152,10 +154,10 @@ package cur_lim_tb_pkg;
           end
           EvCapShow: begin
             cap[ev.dom] = ev.cap;
-            sust_pwr[ev.dom] = ev.limit_pwr;
             cap_valid[ev.dom] = 1;
             sust[ev.dom] = ev.set;
           end
+          EvSustShow: sust_pwr[ev.dom] = ev.limit_pwr;
           default: ;
         endcase
       end
@@ -172,6 +174,16 @@ package cur_lim_tb_pkg;
 
     // Process the inputs of this cycle, ahead of the clock edge
     function void edge_step(cur_inputs in);
+      // Limit power of one domain per cycle, in index order from the first cycle after reset
+      begin
+        ev_t lp;
+        lp.kind = EvSustShow;
+        lp.dom = int'(cycle % ND);
+        lp.limit_pwr = (longint'(in.sust_limit[lp.dom]) * longint'(in.vcode[lp.dom]) *
+                        PwrPerCurCode) >> 16;
+        schedule(cycle + SustPwrDelay, lp);
+      end
+
       // Rail evaluation of a record
       if (in.est_valid) begin
         int d;

@@ -73,7 +73,7 @@ module tb_cur_lim;
       if (check_caps && dom_cap[d] !== pwr_t'(model.cap_out(d, driven_cap_max[d])))
         fail($sformatf("dom_cap[%0d] %0d expected %0d", d, dom_cap[d],
                        model.cap_out(d, driven_cap_max[d])));
-      if (check_caps && dom_sust_pwr[d] !== pwr_t'(model.sust_pwr[d]))
+      if (dom_sust_pwr[d] !== pwr_t'(model.sust_pwr[d]))
         fail($sformatf("dom_sust_pwr[%0d] %0d expected %0d", d, dom_sust_pwr[d],
                        model.sust_pwr[d]));
       if (check_caps && sust_active[d] !== model.sust[d])
@@ -281,6 +281,45 @@ module tb_cur_lim;
     $display("progress: borrow case, last cap %0d, last 8-bucket current %0d", dom_cap[0], sum);
   endtask
 
+  // Limit power from the first cycles after reset, and its changes between two caps
+  task automatic directed_limit_power();
+    $display("phase: sustained limit power after reset");
+    win_left = 1000000;
+    in.est_valid = 0;
+    in.plat = 65535;
+    in.sust_window = 2;
+    in.bucket_windows = 1;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 200;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 1000;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 5000;
+    end
+    do_reset(3);
+    // 1000 units at code 200 give 15997, domain d shows it from cycle d + 2
+    for (int t = 1; t <= ND + 1; t++) begin
+      cycle_step();
+      for (int d = 0; d < ND; d++) begin
+        if (dom_sust_pwr[d] != pwr_t'((t >= d + 2) ? 15997 : 0))
+          fail($sformatf("limit power: domain %0d shows %0d in cycle %0d", d, dom_sust_pwr[d], t));
+      end
+    end
+    if (dom_cap != {ND{pwr_t'(5000)}}) fail("limit power: cap other than CAP_MAX before a bucket");
+
+    // Code 100 halves it to 7998 within ND + 1 cycles, the cap stays
+    in.vcode[3] = 100;
+    repeat (ND + 2) cycle_step();
+    if (dom_sust_pwr[3] != pwr_t'(7998) || dom_cap[3] != pwr_t'(5000))
+      fail($sformatf("limit power: %0d at code 100, cap %0d", dom_sust_pwr[3], dom_cap[3]));
+
+    // 3000 units at code 100 give 23995
+    in.sust_limit[3] = 3000;
+    repeat (ND + 2) cycle_step();
+    if (dom_sust_pwr[3] != pwr_t'(23995) || dom_cap[3] != pwr_t'(5000))
+      fail($sformatf("limit power: %0d for 3000 units, cap %0d", dom_sust_pwr[3], dom_cap[3]));
+  endtask
+
   task automatic random_phase(int cycles);
     for (int n = 0; n < cycles; n++) begin
       next_inputs();
@@ -440,6 +479,7 @@ module tb_cur_lim;
     do_reset(5);
 
     directed();
+    directed_limit_power();
     directed_sustained();
     directed_borrow();
     $display("progress: directed done, %0d errors", errors);
