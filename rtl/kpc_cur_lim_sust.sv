@@ -371,8 +371,8 @@ module kpc_cur_lim_sust
     end
   end
 
-  // Convert each domain's limit to power at its present voltage, one domain
-  // per cycle, so the allocator has it from the first period on
+  // Convert one domain's limit per cycle, in index order. The power does not
+  // wait for a bucket, so the first allocation and every new voltage see it.
   assign conv_raw = raw_t'(conv_qv_q) * raw_t'(PwrPerCurCode);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
