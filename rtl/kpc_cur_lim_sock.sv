@@ -19,21 +19,41 @@ module kpc_cur_lim_sock
     output cur_t     [Cfg.NumDomains-1:0] win_cur_o
 );
 
+  localparam int unsigned NC = Cfg.NumCores;
   localparam int unsigned ND = Cfg.NumDomains;
   localparam int unsigned SumW = CurW + unsigned'($clog2(ND + 1));
   // The rail pipeline evaluates a record of the strobe cycle three cycles later
   localparam int unsigned WinDelay = 4;
+  // Projection compares NC (S - B) with n (L - B), signed, n at most NC
+  localparam int unsigned RecCountW = unsigned'($clog2(NC + 1));
+  localparam int unsigned ProjW = SumW + RecCountW + 2;
 
   typedef logic [SumW-1:0] sum_t;
+  typedef logic [RecCountW-1:0] rec_count_t;
+  typedef logic signed [ProjW-1:0] proj_t;
 
-  cur_t [      ND-1:0] cur_q;
-  sum_t                sum_q;
-  logic                thr_q;
-  logic [WinDelay-1:0] win_dly_q;
-  cur_t [      ND-1:0] snap_q;
+  localparam rec_count_t CountFull = rec_count_t'(NC);
 
-  sum_t                sum_next;
-  sum_t                release_lim;
+  cur_t       [      ND-1:0] cur_q;
+  sum_t                      sum_q;
+  logic                      thr_q;
+  logic       [WinDelay-1:0] win_dly_q;
+  cur_t       [      ND-1:0] snap_q;
+  sum_t                      base_q;
+  rec_count_t                count_q;
+
+  sum_t                      sum_next;
+  sum_t                      release_lim;
+  logic                      win_close;
+  sum_t                      base;
+  rec_count_t                count_prev;
+  rec_count_t                count;
+  proj_t                     base_s;
+  proj_t                     rise;
+  proj_t                     set_room;
+  proj_t                     release_room;
+  logic                      over;
+  logic                      under;
 
   // Replace the domain's current in the socket sum
   assign sum_next = sum_q - sum_t'(cur_q[eval_dom_i]) + sum_t'(eval_cur_i);
@@ -48,17 +68,43 @@ module kpc_cur_lim_sock
     end
   end
 
-  // Compare at every evaluation, like the rail flags
+  // Restart the window base and record count once the last window is complete
+  assign win_close  = win_dly_q[WinDelay-1];
+  assign base       = win_close ? sum_q : base_q;
+  assign count_prev = win_close ? '0 : count_q;
+  assign count      = (count_prev == CountFull) ? CountFull : count_prev + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q  <= '0;
+      count_q <= '0;
+    end else begin
+      base_q  <= base;
+      count_q <= eval_valid_i ? count : count_prev;
+    end
+  end
+
   assign release_lim = (plat_cur_limit_i > peak_hyst_i) ?
       sum_t'(plat_cur_limit_i) - sum_t'(peak_hyst_i) : '0;
+
+  // Project the window's sum from its first n records, without a divide.
+  // The projection B + (S - B) NC / n is above X when NC (S - B) > n (X - B).
+  assign base_s = proj_t'(base);
+  assign rise = proj_t'(NC) * (proj_t'(sum_next) - base_s);
+  assign set_room = proj_t'(count) * (proj_t'(plat_cur_limit_i) - base_s);
+  assign release_room = proj_t'(count) * (proj_t'(release_lim) - base_s);
+
+  // Set on the sum or its projection, release only when both are low
+  assign over = (sum_next > sum_t'(plat_cur_limit_i)) || (rise > set_room);
+  assign under = (sum_next <= release_lim) && (rise <= release_room);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       thr_q <= 1'b0;
     end else if (eval_valid_i) begin
-      if (sum_next > sum_t'(plat_cur_limit_i)) begin
+      if (over) begin
         thr_q <= 1'b1;
-      end else if (sum_next <= release_lim) begin
+      end else if (under) begin
         thr_q <= 1'b0;
       end
     end
@@ -71,7 +117,7 @@ module kpc_cur_lim_sock
       snap_q    <= '0;
     end else begin
       win_dly_q <= {win_dly_q[WinDelay-2:0], window_i};
-      if (win_dly_q[WinDelay-1]) begin
+      if (win_close) begin
         snap_q <= cur_q;
       end
     end
@@ -79,7 +125,7 @@ module kpc_cur_lim_sock
 
   assign thr_o       = thr_q;
   assign dom_cur_o   = snap_q;
-  assign win_valid_o = win_dly_q[WinDelay-1];
+  assign win_valid_o = win_close;
   assign win_cur_o   = cur_q;
 
   // Assertions
@@ -109,6 +155,22 @@ module kpc_cur_lim_sock
   a_flag_over_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       eval_valid_i && sum_next > sum_t'(plat_cur_limit_i) |=> thr_q);
+
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountFull);
+
+  // A full window projects to its own sum
+  a_full_window_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i && count == CountFull |->
+      (rise > set_room) == (sum_next > sum_t'(plat_cur_limit_i)));
+
+  a_flag_projection :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eval_valid_i && rise > set_room |=> thr_q);
+
+  a_no_release_above :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i && thr_q && sum_next > release_lim |=> thr_q);
 `endif
 
 endmodule

@@ -7,7 +7,8 @@ recomputes a domain's power whenever an estimate record of one of its cores
 arrives, compares it with the domain's peak current limit at the domain
 voltage, and forms the domain's current with one multiply by a reciprocal.
 The socket check keeps the latest current of every domain and compares
-their sum with the platform current limit at every rail evaluation, in the
+their sum, and the window's socket current projected from the records seen
+so far, with the platform current limit at every rail evaluation, in the
 same cycle as the rail compare. Either check raises the domain's
 peak-throttle flag ``peak_thr_o[d]``, which
 ``kpc_ramp_lim``, ``kpc_pi``, ``kpc_dvfs_seq`` and ``kpc_telem`` use as a
@@ -157,6 +158,8 @@ The platform current limit also bounds the socket, the sum of the eight
 rail currents. The unit keeps the current ``C[d]`` of each domain's latest
 rail evaluation (0 after reset, and 0 while the domain has had no record).
 Every rail evaluation of a record in cycle 0 also evaluates the socket.
+Let ``s`` be the latest window-strobe cycle before cycle 0 (see below for
+the window currents).
 
 .. list-table::
    :header-rows: 1
@@ -167,23 +170,51 @@ Every rail evaluation of a record in cycle 0 also evaluates the socket.
    * - Socket current ``S``
      - ``C[0] + ... + C[7]`` with the ``C`` of this evaluation and of every
        earlier one (19 bits, never saturates)
+   * - Window base ``B``
+     - The socket current ``Sw`` of the window that ends at ``s``, and 0
+       if no window has ended since reset
+   * - Record count ``n``
+     - The number of records on ``est_i`` in cycles ``s+1`` to 0, this
+       record included, but at most 32 (the number of cores)
+   * - Projection ``E``
+     - ``B + (S - B) * 32 / n``, exact and signed
    * - Limit ``L``
      - ``plat_cur_limit_i`` in cycle 3
    * - Release limit ``M``
      - ``L - peak_hyst`` if ``L > peak_hyst``, otherwise 0 (``peak_hyst``
        read in cycle 3)
    * - Set
-     - ``S > L``
+     - ``S > L`` or ``E > L``
    * - Clear
-     - ``S <= M``
+     - ``S <= M`` and ``E <= M``
    * - Socket flag, in cycle 4
      - 1 if set, 0 if clear, otherwise unchanged
 
 The socket flag drives ``peak_thr_o`` of every domain. It changes only at
-evaluations, so a record that pushes the socket over its limit throttles
-every domain in cycle 4, the same cycle in which a rail that it pushes over
-its own limit is throttled. Evaluations of a domain with code 0 give
-``C = 0`` and still evaluate the socket.
+evaluations, so a record that pushes the socket or its projection over the
+limit throttles every domain in cycle 4, the same cycle in which a rail that
+it pushes over its own limit is throttled. Evaluations of a domain with code
+0 give ``C = 0`` and still evaluate the socket.
+
+The projection extends the change that the window's first ``n`` records
+made to all 32 records of the window. It is needed because the records of
+a window arrive one by one over up to 140 cycles after the core strobes,
+and ``S`` replaces one domain's current at a time. After a throttled window, ``S`` still holds the low
+currents of the domains that have not reported yet, so a window that ends
+just over the limit crosses it only at one of its last records. By then
+the cores have ramped back up for a good part of the next window, which
+can end over the limit as well. ``E`` crosses the limit as soon as the
+first records show the rise. The unit compares ``32 * (S - B)`` with
+``n * (L - B)`` and with ``n * (M - B)``, so no divider is needed.
+
+When ``n`` reaches 32, ``E`` equals ``S`` and the rule is the plain
+compare of ``S``. Because ``E`` only adds a reason to set and a condition
+to clear, every evaluation with ``S > L`` sets the flag and no evaluation
+with ``S > M`` clears it. The price is throttling that ``S`` alone would
+not cause. A single record moves ``E`` by 32 times its change of ``S``, so
+a rise in the first records of a window that the later records do not
+repeat throttles every domain until enough records have come in to bring
+``E`` down to ``M``.
 
 Let cycle ``s`` be a cycle in which ``tick_i.window`` is high. The window
 current ``Cw[d]`` of the window that ends at ``s`` is ``C[d]`` after every
@@ -319,8 +350,8 @@ Collisions
    * - Case
      - Outcome
    * - Record on ``est_i`` in the window-strobe cycle ``s``
-     - Counted in the window that ends at ``s``, both in its window currents
-       and in its own rail and socket evaluation
+     - Counted in the window that ends at ``s``, in its window currents, in
+       its record count ``n`` and in its own rail and socket evaluation
    * - Record in cycle ``s+1`` or later
      - Counted in the next window only
    * - Records in consecutive cycles
@@ -344,7 +375,9 @@ Assertions
 
 The unit asserts that each domain current is the exact quotient (or 65535
 when it saturates), that the socket sum equals the sum of the latest domain
-currents, that a socket sum above the limit sets the flag, that the cap
+currents, that a socket sum or projection above the limit sets the flag,
+that a full window's projection compares like its sum, that the flag never
+clears while the sum is above the release limit, that the cap
 divider is never started while busy, that no window current arrives while a
 bucket is being closed, that the bucket leaving the
 running sum is never larger than the sum, that ``Q`` never exceeds ``L``,

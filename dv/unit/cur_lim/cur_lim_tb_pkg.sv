@@ -75,6 +75,8 @@ package cur_lim_tb_pkg;
     longint unsigned live_cur[ND];
     longint unsigned snap_cur[ND];
     longint unsigned acc[ND];
+    longint unsigned sock_base;
+    int sock_count;
     bit bucket_pend;
     int window_used;
     ev_t events[longint unsigned][$];
@@ -86,6 +88,8 @@ package cur_lim_tb_pkg;
     int n_rail_vzero;
     int n_sock_set;
     int n_sock_clr;
+    int n_sock_proj_set;
+    int n_sock_proj_hold;
     int n_cur_sat;
     int n_closes;
     int n_restart;
@@ -114,6 +118,8 @@ package cur_lim_tb_pkg;
       end
       foreach (total[c]) total[c] = 0;
       sock = 0;
+      sock_base = 0;
+      sock_count = 0;
       cycle = 0;
       bucket_pend = 0;
       bucket_val.delete();
@@ -145,7 +151,7 @@ package cur_lim_tb_pkg;
             if (ev.set) rail[ev.dom] = 1;
             else if (ev.clr) rail[ev.dom] = 0;
           end
-          EvCur: dom_cur[ev.dom] = ev.value;
+          EvCur:   dom_cur[ev.dom] = ev.value;
           EvSock: begin
             if (ev.set) sock = 1;
             else if (ev.clr) sock = 0;
@@ -201,12 +207,16 @@ package cur_lim_tb_pkg;
           live_cur[d] = c;
           sum = 0;
           foreach (live_cur[k]) sum += live_cur[k];
+          // Records of the window so far, this one included, at most one per core
+          if (sock_count < NC) sock_count++;
           se.kind = EvSockEval;
           se.cap = sum;
+          se.limit_pwr = sock_base;
+          se.value = sock_count;
           schedule(cycle + SockEvalDelay, se);
         end
         ev.kind = EvRail;
-        ev.dom = d;
+        ev.dom  = d;
         if (in.vcode[d] == 0) begin
           ev.set = 0;
           ev.clr = 0;
@@ -225,6 +235,10 @@ package cur_lim_tb_pkg;
       if (in.window) begin
         ev_t ev;
         foreach (snap_cur[d]) snap_cur[d] = live_cur[d];
+        // The window's socket current is the base of the next projection
+        sock_base = 0;
+        foreach (live_cur[d]) sock_base += live_cur[d];
+        sock_count = 0;
         ev.kind = EvWin;
         schedule(cycle + WinDelay, ev);
       end
@@ -236,14 +250,27 @@ package cur_lim_tb_pkg;
           ev_t ev = events[cycle][k];
           case (ev.kind)
             EvSockEval: begin
-              longint unsigned rel;
+              longint rel;
+              longint s;
+              longint b;
+              longint n;
+              bit proj_over;
+              bit proj_under;
               ev_t res;
               rel = (in.plat > in.hyst) ? in.plat - in.hyst : 0;
+              s = longint'(ev.cap);
+              b = longint'(ev.limit_pwr);
+              n = ev.value;
+              // Projection b + (s - b) * NC / n against the limit and the release limit
+              proj_over = (s - b) * NC > n * (in.plat - b);
+              proj_under = (s - b) * NC <= n * (rel - b);
               res.kind = EvSock;
-              res.set = (ev.cap > in.plat);
-              res.clr = !res.set && (ev.cap <= rel);
+              res.set = (s > in.plat) || proj_over;
+              res.clr = !res.set && (s <= rel) && proj_under;
               if (res.set) n_sock_set++;
               else if (res.clr) n_sock_clr++;
+              if (proj_over && s <= in.plat) n_sock_proj_set++;
+              if (!proj_under && !res.set && s <= rel) n_sock_proj_hold++;
               schedule(cycle + 1, res);
             end
             EvWin: begin
@@ -252,8 +279,8 @@ package cur_lim_tb_pkg;
                 ev_t cu;
                 acc[d] += snap_cur[d];
                 if (acc[d] > 64'hFFFF_FFFF) acc[d] = 64'hFFFF_FFFF;
-                cu.kind = EvCur;
-                cu.dom = d;
+                cu.kind  = EvCur;
+                cu.dom   = d;
                 cu.value = int'(snap_cur[d]);
                 schedule(cycle + 1, cu);
               end
@@ -275,11 +302,11 @@ package cur_lim_tb_pkg;
               longint unsigned q;
               longint unsigned raw;
               ev_t wr;
-              l = in.sust_limit[ev.dom];
-              nw = in.bucket_windows;
-              r = newest_sum(ev.dom, ev.value - 1);
+              l   = in.sust_limit[ev.dom];
+              nw  = in.bucket_windows;
+              r   = newest_sum(ev.dom, ev.value - 1);
               wln = longint'(ev.value) * l * nw;
-              h = (wln > r) ? wln - r : 0;
+              h   = (wln > r) ? wln - r : 0;
               if (h > 64'hFFFF_FFFF) h = 64'hFFFF_FFFF;
               q = (nw == 0) ? l : h / nw;
               if (q >= l) begin
@@ -341,18 +368,18 @@ package cur_lim_tb_pkg;
       end
       foreach (entry[d]) begin
         entry[d] = acc[d];
-        acc[d] = 0;
+        acc[d]   = 0;
       end
       bucket_val.push_front(entry);
       if (bucket_val.size() > RingDepth) void'(bucket_val.pop_back());
       if (bucket_val.size() == RingDepth) n_full_ring++;
       n_closes++;
-      n = bucket_val.size();
+      n  = bucket_val.size();
       we = (n < w) ? n + 1 : w;
       for (int d = 0; d < ND; d++) begin
         ev_t ev;
-        ev.kind = EvCapStart;
-        ev.dom = d;
+        ev.kind  = EvCapStart;
+        ev.dom   = d;
         ev.value = we;
         schedule(cycle + CapStartDelay + CapStep * d, ev);
       end

@@ -6,19 +6,19 @@ module tb_cur_lim;
 
   localparam kpc_cfg_t Cfg = KpcDefaultCfg;
 
-  logic                  clk;
-  logic                  rst_n;
-  tick_t                 tick;
-  glob_regs_t            glob;
-  dom_regs_t  [ND-1:0]   dom_regs;
-  dom_state_t [ND-1:0]   dom_state;
-  est_rec_t              est;
-  cur_t                  plat;
-  logic       [ND-1:0]   peak_thr;
-  logic       [ND-1:0]   sust_active;
-  pwr_t       [ND-1:0]   dom_cap;
-  pwr_t       [ND-1:0]   dom_sust_pwr;
-  cur_t       [ND-1:0]   dom_cur;
+  logic                clk;
+  logic                rst_n;
+  tick_t               tick;
+  glob_regs_t          glob;
+  dom_regs_t  [ND-1:0] dom_regs;
+  dom_state_t [ND-1:0] dom_state;
+  est_rec_t            est;
+  cur_t                plat;
+  logic       [ND-1:0] peak_thr;
+  logic       [ND-1:0] sust_active;
+  pwr_t       [ND-1:0] dom_cap;
+  pwr_t       [ND-1:0] dom_sust_pwr;
+  cur_t       [ND-1:0] dom_cur;
 
   kpc_cur_lim #(
       .Cfg(Cfg)
@@ -50,8 +50,8 @@ module tb_cur_lim;
   int        window_count;
   int        win_left;
   int        est_rate;
-  int        dom_level[ND];
-  int        driven_cap_max[ND];
+  int        dom_level      [ND];
+  int        driven_cap_max [ND];
   bit        window_changes;
   bit        check_caps;
   int        since_bucket;
@@ -66,16 +66,18 @@ module tb_cur_lim;
   task automatic check_outputs();
     for (int d = 0; d < ND; d++) begin
       if (peak_thr[d] !== (model.rail[d] | model.sock))
-        fail($sformatf("peak_thr[%0d] %b expected rail %b socket %b", d, peak_thr[d],
-                       model.rail[d], model.sock));
+        fail(
+            $sformatf(
+            "peak_thr[%0d] %b expected rail %b socket %b", d, peak_thr[d], model.rail[d], model.sock
+            ));
       if (dom_cur[d] !== cur_t'(model.dom_cur[d]))
         fail($sformatf("dom_cur[%0d] %0d expected %0d", d, dom_cur[d], model.dom_cur[d]));
       if (check_caps && dom_cap[d] !== pwr_t'(model.cap_out(d, driven_cap_max[d])))
-        fail($sformatf("dom_cap[%0d] %0d expected %0d", d, dom_cap[d],
-                       model.cap_out(d, driven_cap_max[d])));
+        fail($sformatf(
+             "dom_cap[%0d] %0d expected %0d", d, dom_cap[d], model.cap_out(d, driven_cap_max[d])));
       if (check_caps && dom_sust_pwr[d] !== pwr_t'(model.sust_pwr[d]))
-        fail($sformatf("dom_sust_pwr[%0d] %0d expected %0d", d, dom_sust_pwr[d],
-                       model.sust_pwr[d]));
+        fail($sformatf("dom_sust_pwr[%0d] %0d expected %0d", d, dom_sust_pwr[d], model.sust_pwr[d]
+             ));
       if (check_caps && sust_active[d] !== model.sust[d])
         fail($sformatf("sust_active[%0d] %b expected %b", d, sust_active[d], model.sust[d]));
     end
@@ -153,7 +155,7 @@ module tb_cur_lim;
   // Random estimate records around each domain's level
   task automatic random_record();
     in.est_valid = ($urandom_range(0, 99) < est_rate);
-    in.est_core = $urandom_range(0, NC - 1);
+    in.est_core  = $urandom_range(0, NC - 1);
     in.est_total = dom_level[in.est_core/CPD] + int'($urandom_range(0, 2000)) - 1000;
     if ($urandom_range(0, 49) == 0) in.est_total = $urandom_range(0, 65535);
     if (in.est_total < 0) in.est_total = 0;
@@ -227,8 +229,12 @@ module tb_cur_lim;
     // 1000 * 200 * 5242 >> 16 = 15997
     for (int d = 0; d < ND; d++) begin
       if (dom_cap[d] != pwr_t'(15997) || sust_active[d] || dom_sust_pwr[d] != pwr_t'(15997))
-        fail($sformatf("directed: second cap of domain %0d is %0d, limit power %0d", d,
-                       dom_cap[d], dom_sust_pwr[d]));
+        fail($sformatf(
+             "directed: second cap of domain %0d is %0d, limit power %0d",
+             d,
+             dom_cap[d],
+             dom_sust_pwr[d]
+             ));
     end
   endtask
 
@@ -275,8 +281,8 @@ module tb_cur_lim;
       if (dom_sust_pwr[0] != pwr_t'(20476))
         fail($sformatf("borrow: limit power %0d, expected 20476", dom_sust_pwr[0]));
       if (sum > 8 * 1280)
-        fail($sformatf("borrow: bucket %0d, 8-bucket average %0d above the limit 1280", b,
-                       sum / 8));
+        fail($sformatf("borrow: bucket %0d, 8-bucket average %0d above the limit 1280", b, sum / 8
+             ));
     end
     $display("progress: borrow case, last cap %0d, last 8-bucket current %0d", dom_cap[0], sum);
   endtask
@@ -307,7 +313,7 @@ module tb_cur_lim;
     for (int j = 0; j < CPD; j++) begin
       next_inputs();
       in.est_valid = 1;
-      in.est_core = d * CPD + j;
+      in.est_core  = d * CPD + j;
       in.est_total = each;
       cycle_step();
     end
@@ -343,14 +349,15 @@ module tb_cur_lim;
     repeat (6) cycle_step();
     if (peak_thr[2]) fail("directed: rail set at exactly the limit");
     in.est_valid = 1;
-    in.est_core = 8;
+    in.est_core  = 8;
     in.est_total = 20481;
     cycle_step();
     in.est_valid = 0;
     repeat (3) cycle_step();
     if (peak_thr[2]) fail("directed: rail set before 4 cycles");
     cycle_step();
-    if (!peak_thr[2] || peak_thr[1] || peak_thr[3]) fail("directed: rail not set 4 cycles after 81921");
+    if (!peak_thr[2] || peak_thr[1] || peak_thr[3])
+      fail("directed: rail not set 4 cycles after 81921");
 
     // Release limit 6336 A-units at code 160 is 81100.8 power units
     in.est_valid = 1;
@@ -377,7 +384,7 @@ module tb_cur_lim;
 
     // One more unit of current in domain 3 sets every flag with the rail's latency
     in.est_valid = 1;
-    in.est_core = 12;
+    in.est_core  = 12;
     in.est_total = 8192 + 16;
     cycle_step();
     in.est_valid = 0;
@@ -402,6 +409,81 @@ module tb_cur_lim;
     in.est_valid = 0;
     repeat (4) cycle_step();
     if (peak_thr != '0) fail("directed: socket not cleared at the release limit");
+  endtask
+
+  task automatic send_record(int core, int total);
+    next_inputs();
+    in.est_valid = 1;
+    in.est_core  = core;
+    in.est_total = total;
+    cycle_step();
+    in.est_valid = 0;
+  endtask
+
+  // Every core at one total, a record per cycle in core order
+  task automatic set_all_cores(int each);
+    for (int d = 0; d < ND; d++) set_domain_power(d, each);
+  endtask
+
+  // Socket projection after a low window, written from the specification.
+  // A window whose records rise evenly is over the limit long before its
+  // partial sum is, because that sum still holds the other domains' low
+  // currents. The projection has to throttle at the first such record.
+  task automatic directed_projection();
+    $display("phase: directed socket projection");
+    window_cycles = 400;
+    win_left = 1000000;
+    bucket_every = 1000;
+    in.est_valid = 0;
+    in.hyst = 64;
+    in.plat = 8000;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 200;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 65535;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+    end
+    do_reset(3);
+
+    // A core at 3200 power units and 1.0 V draws 200 current units, 6400 in all,
+    // and 16 power units more add one current unit
+    set_all_cores(3200);
+    idle(4);
+    if (peak_thr != '0) fail("projection: flag set by an even window at 6400");
+    win_left = 0;
+    idle(8);
+    win_left = 1000000;
+
+    // Core 0 at 50 units more projects to exactly 8000 and does not set
+    send_record(0, 4000);
+    idle(4);
+    if (peak_thr != '0) fail("projection: flag set by a projection of exactly the limit");
+
+    // Core 1 at 52 units more makes 102 from 2 records, projected to 6400 + 1632
+    send_record(1, 4032);
+    repeat (3) cycle_step();
+    if (peak_thr != '0) fail("projection: flag set before 4 cycles");
+    cycle_step();
+    if (peak_thr != '1)
+      fail("projection: 8032 projected from a sum of 6502 not throttled in 4 cycles");
+
+    // Every other core at 51 units more keeps the projection at 8032, the flag holds
+    for (int c = 2; c < NC; c++) send_record(c, 4016);
+    idle(4);
+    if (peak_thr != '1) fail("projection: flag released inside a rising window");
+    win_left = 0;
+    idle(8);
+    win_left = 1000000;
+
+    // Back to 3200: the first record projects to 6432, below the release limit
+    // 7936, but its sum 7982 is not, so only the second record clears
+    send_record(0, 3200);
+    idle(4);
+    if (peak_thr != '1) fail("projection: released while the sum 7982 is above 7936");
+    send_record(1, 3200);
+    idle(4);
+    if (peak_thr != '0) fail("projection: not released at sum 7930 and projection below 7936");
   endtask
 
   initial begin
@@ -440,22 +522,23 @@ module tb_cur_lim;
     do_reset(5);
 
     directed();
+    directed_projection();
     directed_sustained();
     directed_borrow();
     $display("progress: directed done, %0d errors", errors);
 
     for (int phase = 0; phase < 9; phase++) begin
       int windows[3] = '{200, 263, 400};
-      window_cycles = windows[phase % 3];
-      bucket_every = (window_cycles < 320) ? 2 : 1 + (phase % 2);
+      window_cycles = windows[phase%3];
+      bucket_every  = (window_cycles < 320) ? 2 : 1 + (phase % 2);
       // Phase 8 closes a bucket every window of 200 cycles, caps then lag
       if (phase == 8) begin
         bucket_every = 1;
-        min_bucket = 0;
-        check_caps = 0;
+        min_bucket   = 0;
+        check_caps   = 0;
       end
       random_registers();
-      if (phase % 2 == 1) in.vcode[phase % ND] = 0;
+      if (phase % 2 == 1) in.vcode[phase%ND] = 0;
       window_changes = (phase != 5);
       if (phase == 5) in.sust_window = 64;
       random_phase((phase == 5) ? 90000 : 30000);
@@ -482,13 +565,16 @@ module tb_cur_lim;
              model.n_rail_clr, model.n_rail_hold, model.n_rail_vzero);
     $display("coverage: socket set %0d clear %0d, current saturated %0d", model.n_sock_set,
              model.n_sock_clr, model.n_cur_sat);
+    $display("coverage: socket set by the projection alone %0d, held by it alone %0d",
+             model.n_sock_proj_set, model.n_sock_proj_hold);
     $display("coverage: closes %0d restarts %0d full ring %0d active %0d cap_min %0d cap_max %0d",
-             model.n_closes, model.n_restart, model.n_full_ring, model.n_active,
-             model.n_cap_min, model.n_cap_max);
+             model.n_closes, model.n_restart, model.n_full_ring, model.n_active, model.n_cap_min,
+             model.n_cap_max);
     $display("coverage: allowance at the limit %0d, cap at the limit power %0d",
              model.n_allow_limit, model.n_cap_limit);
     if (model.n_rail_set == 0 || model.n_rail_clr == 0 || model.n_rail_hold == 0 ||
         model.n_rail_vzero == 0 || model.n_sock_set == 0 || model.n_sock_clr == 0 ||
+        model.n_sock_proj_set == 0 || model.n_sock_proj_hold == 0 ||
         model.n_closes < 50 || model.n_restart < 2 || model.n_full_ring == 0 ||
         model.n_active == 0 || model.n_cap_min == 0 || model.n_cap_max == 0 ||
         model.n_cap_limit == 0 || model.n_allow_limit == 0)
