@@ -151,7 +151,7 @@ package cur_lim_tb_pkg;
             if (ev.set) rail[ev.dom] = 1;
             else if (ev.clr) rail[ev.dom] = 0;
           end
-          EvCur:   dom_cur[ev.dom] = ev.value;
+          EvCur: dom_cur[ev.dom] = ev.value;
           EvSock: begin
             if (ev.set) sock = 1;
             else if (ev.clr) sock = 0;
@@ -216,7 +216,7 @@ package cur_lim_tb_pkg;
           schedule(cycle + SockEvalDelay, se);
         end
         ev.kind = EvRail;
-        ev.dom  = d;
+        ev.dom = d;
         if (in.vcode[d] == 0) begin
           ev.set = 0;
           ev.clr = 0;
@@ -279,8 +279,8 @@ package cur_lim_tb_pkg;
                 ev_t cu;
                 acc[d] += snap_cur[d];
                 if (acc[d] > 64'hFFFF_FFFF) acc[d] = 64'hFFFF_FFFF;
-                cu.kind  = EvCur;
-                cu.dom   = d;
+                cu.kind = EvCur;
+                cu.dom = d;
                 cu.value = int'(snap_cur[d]);
                 schedule(cycle + 1, cu);
               end
@@ -302,11 +302,11 @@ package cur_lim_tb_pkg;
               longint unsigned q;
               longint unsigned raw;
               ev_t wr;
-              l   = in.sust_limit[ev.dom];
-              nw  = in.bucket_windows;
-              r   = newest_sum(ev.dom, ev.value - 1);
+              l = in.sust_limit[ev.dom];
+              nw = in.bucket_windows;
+              r = newest_sum(ev.dom, ev.value - 1);
               wln = longint'(ev.value) * l * nw;
-              h   = (wln > r) ? wln - r : 0;
+              h = (wln > r) ? wln - r : 0;
               if (h > 64'hFFFF_FFFF) h = 64'hFFFF_FFFF;
               q = (nw == 0) ? l : h / nw;
               if (q >= l) begin
@@ -368,18 +368,18 @@ package cur_lim_tb_pkg;
       end
       foreach (entry[d]) begin
         entry[d] = acc[d];
-        acc[d]   = 0;
+        acc[d] = 0;
       end
       bucket_val.push_front(entry);
       if (bucket_val.size() > RingDepth) void'(bucket_val.pop_back());
       if (bucket_val.size() == RingDepth) n_full_ring++;
       n_closes++;
-      n  = bucket_val.size();
+      n = bucket_val.size();
       we = (n < w) ? n + 1 : w;
       for (int d = 0; d < ND; d++) begin
         ev_t ev;
-        ev.kind  = EvCapStart;
-        ev.dom   = d;
+        ev.kind = EvCapStart;
+        ev.dom = d;
         ev.value = we;
         schedule(cycle + CapStartDelay + CapStep * d, ev);
       end

@@ -6,19 +6,19 @@ module tb_cur_lim;
 
   localparam kpc_cfg_t Cfg = KpcDefaultCfg;
 
-  logic                clk;
-  logic                rst_n;
-  tick_t               tick;
-  glob_regs_t          glob;
-  dom_regs_t  [ND-1:0] dom_regs;
-  dom_state_t [ND-1:0] dom_state;
-  est_rec_t            est;
-  cur_t                plat;
-  logic       [ND-1:0] peak_thr;
-  logic       [ND-1:0] sust_active;
-  pwr_t       [ND-1:0] dom_cap;
-  pwr_t       [ND-1:0] dom_sust_pwr;
-  cur_t       [ND-1:0] dom_cur;
+  logic                  clk;
+  logic                  rst_n;
+  tick_t                 tick;
+  glob_regs_t            glob;
+  dom_regs_t  [ND-1:0]   dom_regs;
+  dom_state_t [ND-1:0]   dom_state;
+  est_rec_t              est;
+  cur_t                  plat;
+  logic       [ND-1:0]   peak_thr;
+  logic       [ND-1:0]   sust_active;
+  pwr_t       [ND-1:0]   dom_cap;
+  pwr_t       [ND-1:0]   dom_sust_pwr;
+  cur_t       [ND-1:0]   dom_cur;
 
   kpc_cur_lim #(
       .Cfg(Cfg)
@@ -50,8 +50,8 @@ module tb_cur_lim;
   int        window_count;
   int        win_left;
   int        est_rate;
-  int        dom_level      [ND];
-  int        driven_cap_max [ND];
+  int        dom_level[ND];
+  int        driven_cap_max[ND];
   bit        window_changes;
   bit        check_caps;
   int        since_bucket;
@@ -66,18 +66,16 @@ module tb_cur_lim;
   task automatic check_outputs();
     for (int d = 0; d < ND; d++) begin
       if (peak_thr[d] !== (model.rail[d] | model.sock))
-        fail(
-            $sformatf(
-            "peak_thr[%0d] %b expected rail %b socket %b", d, peak_thr[d], model.rail[d], model.sock
-            ));
+        fail($sformatf("peak_thr[%0d] %b expected rail %b socket %b", d, peak_thr[d],
+                       model.rail[d], model.sock));
       if (dom_cur[d] !== cur_t'(model.dom_cur[d]))
         fail($sformatf("dom_cur[%0d] %0d expected %0d", d, dom_cur[d], model.dom_cur[d]));
       if (check_caps && dom_cap[d] !== pwr_t'(model.cap_out(d, driven_cap_max[d])))
-        fail($sformatf(
-             "dom_cap[%0d] %0d expected %0d", d, dom_cap[d], model.cap_out(d, driven_cap_max[d])));
+        fail($sformatf("dom_cap[%0d] %0d expected %0d", d, dom_cap[d],
+                       model.cap_out(d, driven_cap_max[d])));
       if (check_caps && dom_sust_pwr[d] !== pwr_t'(model.sust_pwr[d]))
-        fail($sformatf("dom_sust_pwr[%0d] %0d expected %0d", d, dom_sust_pwr[d], model.sust_pwr[d]
-             ));
+        fail($sformatf("dom_sust_pwr[%0d] %0d expected %0d", d, dom_sust_pwr[d],
+                       model.sust_pwr[d]));
       if (check_caps && sust_active[d] !== model.sust[d])
         fail($sformatf("sust_active[%0d] %b expected %b", d, sust_active[d], model.sust[d]));
     end
@@ -155,7 +153,7 @@ module tb_cur_lim;
   // Random estimate records around each domain's level
   task automatic random_record();
     in.est_valid = ($urandom_range(0, 99) < est_rate);
-    in.est_core  = $urandom_range(0, NC - 1);
+    in.est_core = $urandom_range(0, NC - 1);
     in.est_total = dom_level[in.est_core/CPD] + int'($urandom_range(0, 2000)) - 1000;
     if ($urandom_range(0, 49) == 0) in.est_total = $urandom_range(0, 65535);
     if (in.est_total < 0) in.est_total = 0;
@@ -229,12 +227,8 @@ module tb_cur_lim;
     // 1000 * 200 * 5242 >> 16 = 15997
     for (int d = 0; d < ND; d++) begin
       if (dom_cap[d] != pwr_t'(15997) || sust_active[d] || dom_sust_pwr[d] != pwr_t'(15997))
-        fail($sformatf(
-             "directed: second cap of domain %0d is %0d, limit power %0d",
-             d,
-             dom_cap[d],
-             dom_sust_pwr[d]
-             ));
+        fail($sformatf("directed: second cap of domain %0d is %0d, limit power %0d", d,
+                       dom_cap[d], dom_sust_pwr[d]));
     end
   endtask
 
@@ -281,8 +275,8 @@ module tb_cur_lim;
       if (dom_sust_pwr[0] != pwr_t'(20476))
         fail($sformatf("borrow: limit power %0d, expected 20476", dom_sust_pwr[0]));
       if (sum > 8 * 1280)
-        fail($sformatf("borrow: bucket %0d, 8-bucket average %0d above the limit 1280", b, sum / 8
-             ));
+        fail($sformatf("borrow: bucket %0d, 8-bucket average %0d above the limit 1280", b,
+                       sum / 8));
     end
     $display("progress: borrow case, last cap %0d, last 8-bucket current %0d", dom_cap[0], sum);
   endtask
@@ -313,7 +307,7 @@ module tb_cur_lim;
     for (int j = 0; j < CPD; j++) begin
       next_inputs();
       in.est_valid = 1;
-      in.est_core  = d * CPD + j;
+      in.est_core = d * CPD + j;
       in.est_total = each;
       cycle_step();
     end
@@ -349,15 +343,14 @@ module tb_cur_lim;
     repeat (6) cycle_step();
     if (peak_thr[2]) fail("directed: rail set at exactly the limit");
     in.est_valid = 1;
-    in.est_core  = 8;
+    in.est_core = 8;
     in.est_total = 20481;
     cycle_step();
     in.est_valid = 0;
     repeat (3) cycle_step();
     if (peak_thr[2]) fail("directed: rail set before 4 cycles");
     cycle_step();
-    if (!peak_thr[2] || peak_thr[1] || peak_thr[3])
-      fail("directed: rail not set 4 cycles after 81921");
+    if (!peak_thr[2] || peak_thr[1] || peak_thr[3]) fail("directed: rail not set 4 cycles after 81921");
 
     // Release limit 6336 A-units at code 160 is 81100.8 power units
     in.est_valid = 1;
@@ -384,7 +377,7 @@ module tb_cur_lim;
 
     // One more unit of current in domain 3 sets every flag with the rail's latency
     in.est_valid = 1;
-    in.est_core  = 12;
+    in.est_core = 12;
     in.est_total = 8192 + 16;
     cycle_step();
     in.est_valid = 0;
@@ -529,16 +522,16 @@ module tb_cur_lim;
 
     for (int phase = 0; phase < 9; phase++) begin
       int windows[3] = '{200, 263, 400};
-      window_cycles = windows[phase%3];
-      bucket_every  = (window_cycles < 320) ? 2 : 1 + (phase % 2);
+      window_cycles = windows[phase % 3];
+      bucket_every = (window_cycles < 320) ? 2 : 1 + (phase % 2);
       // Phase 8 closes a bucket every window of 200 cycles, caps then lag
       if (phase == 8) begin
         bucket_every = 1;
-        min_bucket   = 0;
-        check_caps   = 0;
+        min_bucket = 0;
+        check_caps = 0;
       end
       random_registers();
-      if (phase % 2 == 1) in.vcode[phase%ND] = 0;
+      if (phase % 2 == 1) in.vcode[phase % ND] = 0;
       window_changes = (phase != 5);
       if (phase == 5) in.sust_window = 64;
       random_phase((phase == 5) ? 90000 : 30000);
@@ -568,8 +561,8 @@ module tb_cur_lim;
     $display("coverage: socket set by the projection alone %0d, held by it alone %0d",
              model.n_sock_proj_set, model.n_sock_proj_hold);
     $display("coverage: closes %0d restarts %0d full ring %0d active %0d cap_min %0d cap_max %0d",
-             model.n_closes, model.n_restart, model.n_full_ring, model.n_active, model.n_cap_min,
-             model.n_cap_max);
+             model.n_closes, model.n_restart, model.n_full_ring, model.n_active,
+             model.n_cap_min, model.n_cap_max);
     $display("coverage: allowance at the limit %0d, cap at the limit power %0d",
              model.n_allow_limit, model.n_cap_limit);
     if (model.n_rail_set == 0 || model.n_rail_clr == 0 || model.n_rail_hold == 0 ||
