@@ -199,11 +199,11 @@ it pushes over its own limit is throttled. Evaluations of a domain with code
 The projection extends the change that the window's first ``n`` records
 made to all 32 records of the window. It is needed because the records of
 a window arrive one by one over up to 140 cycles after the core strobes,
-and ``S`` replaces one domain's current at a time. After a throttled window, ``S`` still holds the low
-currents of the domains that have not reported yet, so a window that ends
-just over the limit crosses it only at one of its last records. By then
-the cores have ramped back up for a good part of the next window, which
-can end over the limit as well. ``E`` crosses the limit as soon as the
+and ``S`` replaces one domain's current at a time. After a throttled
+window, ``S`` still holds the low currents of the domains that have not
+reported yet, so a window that ends just over the limit crosses it only at
+one of its last records. By then the cores have ramped back up for a good
+part of the next window, which can end over the limit as well. ``E`` crosses the limit as soon as the
 first records show the rise. The unit compares ``32 * (S - B)`` with
 ``n * (L - B)`` and with ``n * (M - B)``, so no divider is needed.
 
