@@ -102,7 +102,8 @@ Each domain keeps the following state. The first three fields are what
    * - ``Vc`` (``vcode``)
      - 255
      - Last acknowledged code. Loaded with the requested code in the cycle
-       after ``ack`` is seen high. The reset value stands for an unknown rail.
+       after ``ack`` is seen high. The reset value stands for an unknown
+       rail, which the current limits evaluate as 1.275 V.
    * - ``Q`` (PI request)
      - boot ratio
      - ``dom_ratio_i[d]`` of the last ``ratio_valid_i``. Kept across disable.

@@ -138,10 +138,19 @@ it holds. The rail flag of ``d`` changes only at evaluations of ``d``. A
 change of a limit, of ``peak_hyst`` or of the voltage code takes effect at
 the next record of the domain.
 
-A domain whose voltage code is 0 has no known voltage. Its evaluations
-neither set nor clear the flag, so after reset the flag stays 0 until the
-sequencer reports a voltage. If the release limit is 0, only an evaluation
-with ``P = 0`` clears the flag.
+The voltage code reads 255 from reset until the sequencer's first voltage
+acknowledge, and for as long as DVFS stays off. The rail check evaluates
+this code like any other, as 1.275 V, so the flag can rise at the first
+record after reset. The unit cannot tell the reset value from an
+acknowledged code 255, and skipping it would leave the rail unguarded at its
+highest voltage. At code 255 the check is the least strict of the code
+range, because the current it forms is the lowest that the power allows. If
+your rails boot below 1.275 V, lower PEAK_LIMIT by the ratio of the boot
+voltage to 1.275 V until DVFS is enabled.
+
+Code 0 stands for no voltage. Evaluations at code 0 neither set nor clear
+the rail flag. If the release limit is 0, only an evaluation with ``P = 0``
+clears the flag.
 
 The result of the evaluation started in cycle 0 is visible on
 ``peak_thr_o[d]`` from cycle 4 on (4 register stages). Records can arrive
