@@ -24,8 +24,12 @@ module kpc_cur_lim_sock
   localparam int unsigned SumW = CurW + unsigned'($clog2(ND + 1));
   // The rail pipeline evaluates a record of the strobe cycle three cycles later
   localparam int unsigned WinDelay = 4;
-  // Projection compares NC (S - B) with n (L - B), signed, n at most NC
+  // Projection compares NC (S - B) with m (L - B), signed, m at most NC
   localparam int unsigned RecCountW = unsigned'($clog2(NC + 1));
+  // Project from no fewer than two domains' records, so one rail waking moves
+  // the projection by at most NC / ProjMinRecords times its own rise
+  localparam int unsigned ProjMinRecords = (2 * Cfg.CoresPerDomain < NC) ?
+      2 * Cfg.CoresPerDomain : NC;
   localparam int unsigned ProjW = SumW + RecCountW + 2;
 
   typedef logic [SumW-1:0] sum_t;
@@ -33,6 +37,7 @@ module kpc_cur_lim_sock
   typedef logic signed [ProjW-1:0] proj_t;
 
   localparam rec_count_t CountFull = rec_count_t'(NC);
+  localparam rec_count_t CountMin = rec_count_t'(ProjMinRecords);
 
   cur_t       [      ND-1:0] cur_q;
   sum_t                      sum_q;
@@ -48,6 +53,7 @@ module kpc_cur_lim_sock
   sum_t                      base;
   rec_count_t                count_prev;
   rec_count_t                count;
+  rec_count_t                count_proj;
   proj_t                     base_s;
   proj_t                     rise;
   proj_t                     set_room;
@@ -88,11 +94,13 @@ module kpc_cur_lim_sock
       sum_t'(plat_cur_limit_i) - sum_t'(peak_hyst_i) : '0;
 
   // Project the window's sum from its first n records, without a divide.
-  // The projection B + (S - B) NC / n is above X when NC (S - B) > n (X - B).
+  // With m = max(n, ProjMinRecords), the projection B + (S - B) NC / m is
+  // above X when NC (S - B) > m (X - B).
+  assign count_proj = (count < CountMin) ? CountMin : count;
   assign base_s = proj_t'(base);
   assign rise = proj_t'(NC) * (proj_t'(sum_next) - base_s);
-  assign set_room = proj_t'(count) * (proj_t'(plat_cur_limit_i) - base_s);
-  assign release_room = proj_t'(count) * (proj_t'(release_lim) - base_s);
+  assign set_room = proj_t'(count_proj) * (proj_t'(plat_cur_limit_i) - base_s);
+  assign release_room = proj_t'(count_proj) * (proj_t'(release_lim) - base_s);
 
   // Set on the sum or its projection, release only when both are low
   assign over = (sum_next > sum_t'(plat_cur_limit_i)) || (rise > set_room);
@@ -133,6 +141,8 @@ module kpc_cur_lim_sock
   initial begin
     assert (WinDelay >= 2)
     else $error("kpc_cur_lim_sock: window delay");
+    assert (ProjMinRecords >= 1 && ProjMinRecords <= NC)
+    else $error("kpc_cur_lim_sock: projection record minimum");
   end
 
   // Shadow sum of the latest currents

@@ -189,7 +189,7 @@ the window currents).
      - The number of records on ``est_i`` in cycles ``s+1`` to 0, this
        record included, but at most 32 (the number of cores)
    * - Projection ``E``
-     - ``B + (S - B) * 32 / n``, exact and signed
+     - ``B + (S - B) * 32 / max(n, 8)``, exact and signed
    * - Limit ``L``
      - ``plat_cur_limit_i`` in cycle 3
    * - Release limit ``M``
@@ -215,18 +215,29 @@ and ``S`` replaces one domain's current at a time. After a throttled
 window, ``S`` still holds the low currents of the domains that have not
 reported yet, so a window that ends just over the limit crosses it only at
 one of its last records. By then the cores have ramped back up for a good
-part of the next window, which can end over the limit as well. ``E`` crosses the limit as soon as the
-first records show the rise. The unit compares ``32 * (S - B)`` with
-``n * (L - B)`` and with ``n * (M - B)``, so no divider is needed.
+part of the next window, which can end over the limit as well. ``E``
+crosses the limit as soon as the first records show the rise. The unit
+compares ``32 * (S - B)`` with ``max(n, 8) * (L - B)`` and with
+``max(n, 8) * (M - B)``, so no divider is needed.
+
+Until eight records of the window have come in, ``E`` counts the missing
+ones among the first eight as unchanged, so a record moves ``E`` by at most
+4 times its change of ``S``. The floor keeps a single rail from throttling
+the socket through the projection alone. Without it, one record would move
+``E`` by 32 times its change, and with ``plat_cur_limit_i`` at 65535, the
+value a platform uses for no limit, one core waking to more than 32 A at the start of
+a window would throttle every domain. With the floor, a window that starts
+from a low base must gain about 16,384 units (256 A) in its first eight
+records, the records of two domains, before ``E`` reaches 65535.
 
 When ``n`` reaches 32, ``E`` equals ``S`` and the rule is the plain
 compare of ``S``. Because ``E`` only adds a reason to set and a condition
 to clear, every evaluation with ``S > L`` sets the flag and no evaluation
 with ``S > M`` clears it. The price is throttling that ``S`` alone would
-not cause. A single record moves ``E`` by 32 times its change of ``S``, so
-a rise in the first records of a window that the later records do not
-repeat throttles every domain until enough records have come in to bring
-``E`` down to ``M``.
+not cause. From the eighth record on, ``E`` weighs the window's change of
+``S`` by ``32 / n``, so a rise in the early records of a
+window that the later records do not repeat throttles every domain until
+enough records have come in to bring ``E`` down to ``M``.
 
 Let cycle ``s`` be a cycle in which ``tick_i.window`` is high. The window
 current ``Cw[d]`` of the window that ends at ``s`` is ``C[d]`` after every

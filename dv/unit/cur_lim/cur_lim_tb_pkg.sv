@@ -7,6 +7,8 @@ package cur_lim_tb_pkg;
   localparam int ND = KpcDefaultCfg.NumDomains;
   localparam int CPD = KpcDefaultCfg.CoresPerDomain;
   localparam int RingDepth = KpcDefaultCfg.RingDepth;
+  // Fewest records the socket projection extrapolates from, two domains
+  localparam int ProjMinRecords = (2 * CPD < NC) ? 2 * CPD : NC;
 
   // Fixed latencies of the specification, counted from the triggering cycle
   localparam int RailLatency = 4;
@@ -272,8 +274,8 @@ package cur_lim_tb_pkg;
               rel = (in.plat > in.hyst) ? in.plat - in.hyst : 0;
               s = longint'(ev.cap);
               b = longint'(ev.limit_pwr);
-              n = ev.value;
-              // Projection b + (s - b) * NC / n against the limit and the release limit
+              n = (ev.value < ProjMinRecords) ? ProjMinRecords : ev.value;
+              // Projection b + (s - b) * NC / max(n, 8) against both limits
               proj_over = (s - b) * NC > n * (in.plat - b);
               proj_under = (s - b) * NC <= n * (rel - b);
               res.kind = EvSock;

@@ -457,10 +457,49 @@ module tb_cur_lim;
     for (int d = 0; d < ND; d++) set_domain_power(d, each);
   endtask
 
+  // The reset code 255 is evaluated as 1.275 V from the first record
+  task automatic directed_reset_code();
+    $display("phase: directed rail check at the reset voltage code");
+    window_cycles = 400;
+    win_left = 1000000;
+    bucket_every = 1000;
+    in.est_valid = 0;
+    in.hyst = 4;
+    in.plat = 65535;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 255;
+      in.peak_limit[d] = 10;
+      in.sust_limit[d] = 65535;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+    end
+    do_reset(3);
+
+    // 10 units at code 255 is 204 power units, and one more sets
+    send_record(0, 204);
+    idle(4);
+    if (peak_thr != '0) fail("reset code: rail set at exactly 204 power units");
+    send_record(1, 1);
+    repeat (3) cycle_step();
+    if (peak_thr != '0) fail("reset code: rail set before 4 cycles");
+    cycle_step();
+    if (peak_thr != 8'h01) fail("reset code: rail not set at 205 power units and code 255");
+
+    // Release limit 6 units is 122.4 power units
+    send_record(1, 0);
+    send_record(0, 123);
+    idle(4);
+    if (peak_thr != 8'h01) fail("reset code: rail cleared at 123 power units");
+    send_record(0, 122);
+    idle(4);
+    if (peak_thr != '0) fail("reset code: rail kept at 122 power units");
+  endtask
+
   // Socket projection after a low window, written from the specification.
   // A window whose records rise evenly is over the limit long before its
   // partial sum is, because that sum still holds the other domains' low
-  // currents. The projection has to throttle at the first such record.
+  // currents. The projection has to throttle at the first such record once
+  // eight records have arrived.
   task automatic directed_projection();
     $display("phase: directed socket projection");
     window_cycles = 400;
@@ -487,35 +526,81 @@ module tb_cur_lim;
     idle(8);
     win_left = 1000000;
 
-    // Core 0 at 50 units more projects to exactly 8000 and does not set
-    send_record(0, 4000);
+    // Seven unchanged records, then core 7 at 400 units more projects from
+    // eight records to exactly 8000 and does not set
+    for (int c = 0; c < 7; c++) send_record(c, 3200);
+    send_record(7, 9600);
     idle(4);
     if (peak_thr != '0) fail("projection: flag set by a projection of exactly the limit");
 
-    // Core 1 at 52 units more makes 102 from 2 records, projected to 6400 + 1632
-    send_record(1, 4032);
+    // Core 8 at 51 units more makes 451 from 9 records, projected to 8003
+    send_record(8, 4016);
     repeat (3) cycle_step();
     if (peak_thr != '0) fail("projection: flag set before 4 cycles");
     cycle_step();
     if (peak_thr != '1)
-      fail("projection: 8032 projected from a sum of 6502 not throttled in 4 cycles");
+      fail("projection: 8003 projected from a sum of 6851 not throttled in 4 cycles");
 
-    // Every other core at 51 units more keeps the projection at 8032, the flag holds
-    for (int c = 2; c < NC; c++) send_record(c, 4016);
+    // Every other core at 48 units more keeps the projection above the
+    // release limit 7936 while the sum stays at or below it up to record 31
+    for (int c = 9; c < NC; c++) send_record(c, 3968);
     idle(4);
     if (peak_thr != '1) fail("projection: flag released inside a rising window");
     win_left = 0;
     idle(8);
     win_left = 1000000;
 
-    // Back to 3200: the first record projects to 6432, below the release limit
-    // 7936, but its sum 7982 is not, so only the second record clears
-    send_record(0, 3200);
+    // From the window's 7955, core 31 at 18 units less projects to 7883, below
+    // the release limit, but its sum 7937 is not, so only the next record clears
+    send_record(31, 3680);
     idle(4);
-    if (peak_thr != '1) fail("projection: released while the sum 7982 is above 7936");
-    send_record(1, 3200);
+    if (peak_thr != '1) fail("projection: released while the sum 7937 is above 7936");
+    send_record(30, 3952);
     idle(4);
-    if (peak_thr != '0) fail("projection: not released at sum 7930 and projection below 7936");
+    if (peak_thr != '0) fail("projection: not released at sum 7936 and projection 7879");
+  endtask
+
+  // A rail waking at the start of a window with the platform limit at 65535.
+  // Two domains at 0.6 V draw 133 A and 123 A, far below the limit, and the
+  // projection from fewer than eight records must not throttle the socket.
+  task automatic directed_wake_no_limit();
+    $display("phase: directed rail wake without a platform limit");
+    window_cycles = 400;
+    win_left = 1000000;
+    bucket_every = 1000;
+    in.est_valid = 0;
+    in.hyst = 64;
+    in.plat = 65535;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 120;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 65535;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+    end
+    do_reset(3);
+
+    // Core 0 at 20 W draws 2133 units, 32 times that is above the limit
+    send_record(0, 20480);
+    idle(4);
+    if (peak_thr != '0) fail("wake: one record of 2133 units throttled the socket");
+
+    // The whole domain at 8533 units projects to 34132
+    for (int c = 1; c < CPD; c++) send_record(c, 20480);
+    idle(4);
+    if (peak_thr != '0) fail("wake: one domain of 8533 units throttled the socket");
+
+    // Three cores of domain 1 make 15999 from seven records, projected to 63996
+    for (int c = CPD; c < CPD + 3; c++) send_record(c, 23894);
+    idle(4);
+    if (peak_thr != '0) fail("wake: 15999 from seven records throttled the socket");
+
+    // The eighth record makes 16385, projected to 65540 above the limit
+    send_record(CPD + 3, 3700);
+    repeat (3) cycle_step();
+    if (peak_thr != '0) fail("wake: flag set before 4 cycles");
+    cycle_step();
+    if (peak_thr != '1) fail("wake: 65540 projected from eight records not throttled in 4 cycles");
   endtask
 
   initial begin
@@ -556,7 +641,9 @@ module tb_cur_lim;
     directed();
     directed_limit_power();
 
+    directed_reset_code();
     directed_projection();
+    directed_wake_no_limit();
     directed_sustained();
     directed_borrow();
     $display("progress: directed done, %0d errors", errors);
