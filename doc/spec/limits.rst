@@ -222,22 +222,22 @@ compares ``32 * (S - B)`` with ``max(n, 8) * (L - B)`` and with
 
 Until eight records of the window have come in, ``E`` counts the missing
 ones among the first eight as unchanged, so a record moves ``E`` by at most
-4 times its change of ``S``. The floor keeps a single rail from throttling
-the socket through the projection alone. Without it, one record would move
-``E`` by 32 times its change, and with ``plat_cur_limit_i`` at 65535, the
-value a platform uses for no limit, one core waking to more than 32 A at the start of
-a window would throttle every domain. With the floor, a window that starts
-from a low base must gain about 16,384 units (256 A) in its first eight
-records, the records of two domains, before ``E`` reaches 65535.
+4 times its change of ``S``. Without the floor, one record would move ``E``
+by 32 times its change, and with ``plat_cur_limit_i`` at 65535, the value a
+platform uses for no limit, one core waking to more than 32 A at the start
+of a window would throttle every domain. With the floor, the projection
+alone throttles only when the first eight records, two domains' worth, raise
+``S`` by more than a quarter of ``L - B``. From a base of 0 at a limit of
+65535 that is 16,384 units (256 A).
 
 When ``n`` reaches 32, ``E`` equals ``S`` and the rule is the plain
 compare of ``S``. Because ``E`` only adds a reason to set and a condition
 to clear, every evaluation with ``S > L`` sets the flag and no evaluation
 with ``S > M`` clears it. The price is throttling that ``S`` alone would
 not cause. From the eighth record on, ``E`` weighs the window's change of
-``S`` by ``32 / n``, so a rise in the early records of a
-window that the later records do not repeat throttles every domain until
-enough records have come in to bring ``E`` down to ``M``.
+``S`` by ``32 / n``, so a rise in the early records of a window that the
+later records do not repeat throttles every domain until enough records
+have come in to bring ``E`` down to ``M``.
 
 Let cycle ``s`` be a cycle in which ``tick_i.window`` is high. The window
 current ``Cw[d]`` of the window that ends at ``s`` is ``C[d]`` after every
