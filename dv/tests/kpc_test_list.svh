@@ -59,3 +59,10 @@
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(cov_alloc_policy)
 `endif
+// Independent checks of estimation, PI loops, sequencing and the first allocation
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_alloc_first_period)
+`KPC_TEST(ind_est_exact)
+`KPC_TEST(ind_pi_guard)
+`KPC_TEST(ind_seq_rules)
+`endif

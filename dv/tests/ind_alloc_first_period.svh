@@ -1,0 +1,233 @@
+// Guarantees under a domain cap from the first allocation after reset
+
+`ifndef IND_ALLOC_FIRST_PERIOD_SVH
+`define IND_ALLOC_FIRST_PERIOD_SVH
+`include "pwr_common.svh"
+
+class ind_alloc_first_period extends pwr_test_base;
+  localparam int unsigned Domains = 2;
+  localparam int unsigned BucketWindows = 60;
+  localparam int unsigned AllocsAfterCap = 3;
+
+  // Two domains, each with a guaranteed tenant and a greedy one on the same rail
+  int unsigned dom_of[Domains] = '{0, 5};
+  longint guar_lsb[Domains];
+  longint cap_lsb[Domains];
+  longint sust_reg[MaxDomains];
+  longint sust_plan[MaxDomains];
+  longint bound_lsb[Domains];
+  longint unsigned sust_write_cycle = 0;
+  longint unsigned sust_checks = 0;
+  int unsigned sust_errors = 0;
+
+  // First bucket strobe after reset, and the allocations seen on each side of the first caps
+  longint unsigned first_bucket = 0;
+  bit bucket_seen = 1'b0;
+  int unsigned allocs_before = 0;
+  int unsigned allocs_after = 0;
+  bit cap_done[MaxDomains];
+  int unsigned short_allocs = 0;
+  real worst_short_w = 0.0;
+
+  function new(kpc_env env);
+    super.new(env, "ind_alloc_first_period");
+  endfunction
+
+  // Sustained limit as power at a voltage code, as the current limiter converts it
+  static function longint unsigned limit_pwr(longint unsigned amps, longint unsigned code);
+    return (amps * code * 5242) >> 16;
+  endfunction
+
+  // Cap of domain d visible from 56 + 39 d cycles after the first bucket strobe
+  function bit cap_computed(int unsigned d, longint unsigned t);
+    return bucket_seen && t >= first_bucket + 56 + 39 * d;
+  endfunction
+
+  // Replace the limiter's inputs of the running allocation by the values the specification gives
+  virtual function void on_cycle(longint unsigned t);
+    // Limit power of every domain from the SUST_LIMIT written and the voltage code, once both are steady
+    if (t > sust_write_cycle + 2 * MaxDomains + 8) begin
+      for (int d = 0; d < int'(MaxDomains); d++) begin
+        longint unsigned pl = limit_pwr(sust_reg[d], p.dom_state[d].vcode);
+        sust_checks++;
+        // Report the first few mismatches in full and count the rest
+        if (p.dom_sust_pwr[d] != pwr_t'(pl)) begin
+          sust_errors++;
+          if (sust_errors <= 8)
+            error($sformatf(
+                  "cycle %0d: domain %0d sustained power %0d, expected %0d for SUST_LIMIT %0d at code %0d",
+                  t,
+                  d,
+                  p.dom_sust_pwr[d],
+                  pl,
+                  sust_reg[d],
+                  p.dom_state[d].vcode
+                  ));
+          else errors++;
+        end
+      end
+    end
+    if (p.tick.bucket && !bucket_seen) begin
+      bucket_seen  = 1'b1;
+      first_bucket = t;
+      progress($sformatf("first bucket strobe, caps visible from cycle %0d", t + 56));
+    end
+    if (!alloc_running || t != period_cycle + 1) return;
+    for (int d = 0; d < int'(MaxDomains); d++) begin
+      longint unsigned v = p.dom_state[d].vcode;
+      longint unsigned pl = limit_pwr(sust_reg[d], v);
+      cap_done[d] = cap_computed(d, t);
+      if (!cap_done[d]) begin
+        check(p.dom_cap[d] == pwr_t'(dom_cap_max[d]), $sformatf(
+              "cycle %0d: domain %0d cap %0d before its first cap, CAP_MAX is %0d", t, d, p.dom_cap[d], dom_cap_max[d]
+              ));
+        run_in.dom_cap[d] = dom_cap_max[d];
+      end else begin
+        check(longint'(p.dom_cap[d]) <= dom_cap_max[d], $sformatf(
+              "cycle %0d: domain %0d cap %0d above CAP_MAX %0d", t, d, p.dom_cap[d], dom_cap_max[d]));
+      end
+      // Limit power from reset on, the same rule before and after the first cap
+      run_in.dom_sust_pwr[d] = pl;
+    end
+  endfunction
+
+  // Every guarantee whole in every allocation, the first included
+  virtual function void on_alloc(longint unsigned t);
+    string when;
+    if (cap_done[dom_of[0]] && cap_done[dom_of[Domains-1]]) allocs_after++;
+    else allocs_before++;
+    when = (allocs_after > 0) ? $sformatf("allocation %0d after the first caps", allocs_after) :
+        $sformatf("allocation %0d after reset, before the first caps", allocs_before);
+    for (int k = 0; k < int'(Domains); k++) begin
+      int unsigned d = dom_of[k];
+      int unsigned base = 4 * d;
+      longint guaranteed = last_core_budget[base] + last_core_budget[base+1];
+      longint greedy = last_core_budget[base+2] + last_core_budget[base+3];
+      progress($sformatf(
+               "%s: domain %0d guaranteed tenant %0.3f W of %0.3f W, other tenant %0.3f W, cap %0d, oversub %0d",
+               when,
+               d,
+               real'(guaranteed) / 1024.0,
+               real'(guar_lsb[k]) / 1024.0,
+               real'(greedy) / 1024.0,
+               run_in.dom_cap[d],
+               p.dom_oversub[d]
+               ));
+      // The tenant keeps its guarantee up to max(C, S), less a residue of one LSB per core of the partition
+      if (guaranteed < bound_lsb[k] - 1) begin
+        short_allocs++;
+        if (real'(bound_lsb[k] - guaranteed) / 1024.0 > worst_short_w)
+          worst_short_w = real'(bound_lsb[k] - guaranteed) / 1024.0;
+      end
+      check(guaranteed >= bound_lsb[k] - 1 && guaranteed <= bound_lsb[k], $sformatf(
+            "cycle %0d, %s: domain %0d guaranteed tenant has %0d LSB, expected %0d (guarantee %0d, cap %0d, sustained %0d)",
+            t,
+            when,
+            d,
+            guaranteed,
+            bound_lsb[k],
+            guar_lsb[k],
+            run_in.dom_cap[d],
+            run_in.dom_sust_pwr[d]
+            ));
+      check(greedy == 0, $sformatf(
+            "cycle %0d, %s: domain %0d other tenant has %0d LSB while the guarantee alone exceeds the cap",
+            t,
+            when,
+            d,
+            greedy
+            ));
+      check(p.dom_oversub[d] == (guar_lsb[k] > bound_lsb[k]), $sformatf(
+            "cycle %0d, %s: domain %0d oversubscription flag %0d with a guarantee of %0d and max(C, S) of %0d",
+            t,
+            when,
+            d,
+            p.dom_oversub[d],
+            guar_lsb[k],
+            bound_lsb[k]
+            ));
+    end
+  endfunction
+
+  virtual task run();
+    progress("reset; tenants and domain caps written before the first period strobe");
+    pwr_start();
+    program_weights();
+    foreach (env.core[c]) env.core[c].set_activity(1.0);
+
+    // Random guarantees of 10 to 16 W and caps 2 to 6 W below them. The sustained limit power lies above
+    // the guarantee in the first domain and between the cap and the guarantee in the second.
+    foreach (sust_reg[d]) begin
+      sust_reg[d]  = 16'hFFFF;
+      sust_plan[d] = 16'hFFFF;
+    end
+    foreach (guar_lsb[k]) begin
+      longint want;
+      longint unsigned pl;
+      guar_lsb[k] = longint'($urandom_range(10 * 1024, 16 * 1024));
+      cap_lsb[k] = guar_lsb[k] - longint'($urandom_range(2 * 1024, 6 * 1024));
+      want = (k == 0) ? guar_lsb[k] + longint'($urandom_range(512, 4 * 1024)) :
+          cap_lsb[k] + longint'($urandom_range(512, guar_lsb[k] - cap_lsb[k] - 512));
+      sust_plan[dom_of[k]] = (want * 65536) / (255 * 5242) + 1;
+      pl = limit_pwr(sust_plan[dom_of[k]], 255);
+      bound_lsb[k] = (longint'(pl) < guar_lsb[k]) ? longint'(pl) : guar_lsb[k];
+    end
+
+    // Cores 4d, 4d+1 in the guaranteed partition, 4d+2, 4d+3 in the greedy one, every other core idle
+    pwr_wr(RegMode, 32'h0000_0000 | ((2 * Domains + 1) << 8));
+    pwr_wr(RegSocketLimit, 150 * 1024);
+    foreach (env.core[c]) begin
+      int unsigned part = 2 * Domains;
+      for (int k = 0; k < int'(Domains); k++) if (c / 4 == int'(dom_of[k])) part = 2 * k + ((c % 4 < 2) ? 0 : 1);
+      if (part != 0) pwr_wr(core_map_addr(c), part);
+    end
+    for (int k = 0; k < int'(Domains); k++) begin
+      pwr_wr(part_addr(2 * k, PartDemand), 32'(guar_lsb[k]));
+      pwr_wr(part_addr(2 * k, PartGuarantee), 32'(guar_lsb[k]));
+      pwr_wr(part_addr(2 * k + 1, PartDemand), 30 * 1024);
+      pwr_wr(part_addr(2 * k + 1, PartGuarantee), 0);
+      pwr_wr(dom_addr(dom_of[k], DomCapMax), 32'(cap_lsb[k]));
+      sust_write_cycle = 64'hFFFF_FFFF_FFFF_0000;
+      pwr_wr(dom_addr(dom_of[k], DomSustLimit), 32'(sust_plan[dom_of[k]]));
+      sust_reg[dom_of[k]] = sust_plan[dom_of[k]];
+      sust_write_cycle = env.vif.cycle;
+      progress($sformatf(
+               "domain %0d: guarantee %0.3f W, CAP_MAX %0.3f W, SUST_LIMIT %0d (%0.3f W at code 255)",
+               dom_of[k],
+               real'(guar_lsb[k]) / 1024.0,
+               real'(cap_lsb[k]) / 1024.0,
+               sust_reg[dom_of[k]],
+               real'(limit_pwr(
+                   sust_reg[dom_of[k]], 255
+               )) / 1024.0
+               ));
+    end
+    pwr_wr(part_addr(2 * Domains, PartDemand), 0);
+    set_ctrl(1'b1, 1'b0);
+
+    // Shorter periods and buckets from the first boundary on, so the first caps come a few allocations later
+    wr(RegBucketWindows, BucketWindows);
+    pwr_timebase(200, 20);
+    check(env.vif.cycle + 100 < 40000, $sformatf(
+          "setup ended in cycle %0d, too late for the first period", env.vif.cycle));
+    progress("setup written, waiting for the first allocation");
+
+    while (allocs_after < AllocsAfterCap && env.vif.cycle < 200000) @(posedge env.vif.clk);
+    check(allocs_before >= 1, $sformatf("only %0d allocations before the first caps", allocs_before));
+    check(allocs_after >= AllocsAfterCap, $sformatf("only %0d allocations after the first caps", allocs_after));
+    check(sust_checks > 1000, "sustained power not checked");
+    if (sust_errors > 8)
+      progress($sformatf("%0d sustained power mismatches in all, the first 8 reported", sust_errors));
+    progress($sformatf(
+             "%0d allocations before the first caps and %0d after, %0d guaranteed tenants short (worst %0.3f W), %0d sustained power values checked",
+             allocs_before,
+             allocs_after,
+             short_allocs,
+             worst_short_w,
+             sust_checks
+             ));
+    pwr_summary();
+  endtask
+endclass
+
+`endif
