@@ -4,6 +4,8 @@
 `define IND_EST_EXACT_SVH
 `include "pwr_common.svh"
 
+import kpc_ind_pkg::*;
+
 class ind_est_exact extends pwr_test_base;
   localparam int unsigned GrantGap = 4;
   localparam int unsigned RecordDelay = 11;
@@ -17,6 +19,7 @@ class ind_est_exact extends pwr_test_base;
     temp_t       temp[MaxCores];
     weight_t     weight[NumEventsFixed];
     logic [4:0]  shift;
+    pwr_core_t   idle_thr;
     leak_table_t leak;
   } hist_t;
 
@@ -25,13 +28,18 @@ class ind_est_exact extends pwr_test_base;
     longint unsigned grant;
     int unsigned     core;
     delta_t          delta[NumEventsFixed];
+    int unsigned     lowest;
   } flight_t;
 
   hist_t hist[HistDepth];
+  virtual kpc_ind_probe_if q;
 
   // Capture registers and the scheduler
   delta_t cap_delta[MaxCores][NumEventsFixed];
   bit pending[MaxCores];
+  int unsigned track_low[MaxCores];
+  int unsigned cap_low[MaxCores];
+  bit overrun_due[MaxCores];
   int unsigned last_grant = MaxCores - 1;
   longint unsigned last_grant_cycle = 0;
   bit granted_any = 1'b0;
@@ -40,6 +48,11 @@ class ind_est_exact extends pwr_test_base;
   // Published values of the model
   longint est_model[MaxCores];
   longint leak_model[MaxCores];
+  bit idle_model[MaxCores];
+  longint part_expect[$];
+  longint dom_expect[$];
+  longint last_part[MaxParts];
+  longint last_dom[MaxDomains];
   longint period_sum[MaxCores];
   longint win_expect[$];
   longint unsigned win_due[$];
@@ -62,6 +75,10 @@ class ind_est_exact extends pwr_test_base;
   int unsigned saturated_dyn = 0;
   int unsigned saturated_total = 0;
   int unsigned windows_checked = 0;
+  int unsigned idle_records = 0;
+  int unsigned idle_low_limit = 0;
+  int unsigned busy_low_limit = 0;
+  int unsigned overrun_pulses = 0;
   int unsigned averages_checked = 0;
   int unsigned errors_reported = 0;
 
@@ -99,6 +116,7 @@ class ind_est_exact extends pwr_test_base;
     hist_t hi = hist[(f.grant+2)%HistDepth];
     hist_t sh = hist[(f.grant+9)%HistDepth];
     int unsigned c = f.core;
+    bit idle;
     bit stable = 1'b1;
     longint d = 0;
     longint dyn;
@@ -129,10 +147,13 @@ class ind_est_exact extends pwr_test_base;
            ));
       return;
     end
+    // Idle on the lowest dispatch limit of the measured window
+    idle = dyn * 15 < longint'(sh.idle_thr) * longint'(f.lowest);
     if (!stable) begin
       skipped_records++;
       est_model[c]  = p.est.total;
       leak_model[c] = longint'(p.est.total) - longint'(p.est.dyn);
+      idle_model[c] = q.idle[c];
       return;
     end
     exact_records++;
@@ -152,6 +173,12 @@ class ind_est_exact extends pwr_test_base;
            ));
     est_model[c]  = total;
     leak_model[c] = total - dyn;
+    idle_model[c] = idle;
+    if (idle) idle_records++;
+    if (f.lowest < 15) begin
+      if (idle) idle_low_limit++;
+      else busy_low_limit++;
+    end
   endfunction
 
   // Scheduler, capture and publish model, one call per cycle
@@ -164,6 +191,7 @@ class ind_est_exact extends pwr_test_base;
     foreach (h.temp[c]) h.temp[c] = p.est_temp[c];
     foreach (h.weight[e]) h.weight[e] = p.weight[e];
     h.shift = p.glob.weight_shift;
+    h.idle_thr = p.glob.idle_thr;
     h.leak = p.leak;
     hist[t%HistDepth] = h;
 
@@ -179,9 +207,10 @@ class ind_est_exact extends pwr_test_base;
     end
     if (grant_core < MaxCores) begin
       flight_t f;
-      f.grant = t;
-      f.core  = grant_core;
-      f.delta = cap_delta[grant_core];
+      f.grant  = t;
+      f.core   = grant_core;
+      f.delta  = cap_delta[grant_core];
+      f.lowest = cap_low[grant_core];
       flights.push_back(f);
       pending[grant_core] = 1'b0;
       last_grant = grant_core;
@@ -189,10 +218,28 @@ class ind_est_exact extends pwr_test_base;
       granted_any = 1'b1;
     end
 
-    // Strobes after the grant: the grant keeps the older deltas, a pending capture is overwritten
+    // Overwrite pulses of the strobes in the cycle before
+    foreach (overrun_due[c]) begin
+      if (q.overrun[c] != overrun_due[c])
+        fail($sformatf("cycle %0d: core %0d overrun %0d, expected %0d", t, c, q.overrun[c], overrun_due[c]));
+      if (overrun_due[c]) overrun_pulses++;
+      overrun_due[c] = 1'b0;
+    end
+
+    // Strobes after the grant: the grant keeps the older deltas, a pending capture is overwritten.
+    // The lowest dispatch limit runs from the previous strobe cycle to this one, both included.
     foreach (pending[c]) begin
-      if (!p.evt_valid[c]) continue;
-      if (pending[c]) overruns++;
+      int unsigned low = (int'(q.dispatch[c]) < int'(track_low[c])) ? int'(q.dispatch[c]) : track_low[c];
+      if (!p.evt_valid[c]) begin
+        track_low[c] = low;
+        continue;
+      end
+      track_low[c] = q.dispatch[c];
+      cap_low[c]   = low;
+      if (pending[c]) begin
+        overruns++;
+        overrun_due[c] = 1'b1;
+      end
       if (grant_core == c) grant_collisions++;
       foreach (cap_delta[c][e]) cap_delta[c][e] = p.evt_delta[c][e];
       pending[c] = 1'b1;
@@ -218,6 +265,10 @@ class ind_est_exact extends pwr_test_base;
         est_model[c]  = p.core_est[c];
         leak_model[c] = p.core_leak[c];
       end
+      if (q.idle[c] != idle_model[c]) begin
+        fail($sformatf("cycle %0d: core %0d idle %0d, expected %0d", t, c, q.idle[c], idle_model[c]));
+        idle_model[c] = q.idle[c];
+      end
     end
 
     // Window snapshot, records of this cycle included
@@ -229,6 +280,19 @@ class ind_est_exact extends pwr_test_base;
       end
       win_expect.push_back(s);
       win_due.push_back(t + WinDelay);
+      // Partition and domain sums with the map of the strobe cycle
+      begin
+        longint part[  MaxParts];
+        longint dom [MaxDomains];
+        foreach (part[k]) part[k] = 0;
+        foreach (dom[k]) dom[k] = 0;
+        foreach (est_model[c]) begin
+          if (p.core_map[c] < MaxParts) part[p.core_map[c]] += est_model[c];
+          dom[c/4] += est_model[c];
+        end
+        foreach (part[k]) part_expect.push_back(part[k]);
+        foreach (dom[k]) dom_expect.push_back(dom[k]);
+      end
       windows_in_period++;
       if (p.tick.period) begin
         longint a[MaxCores];
@@ -261,11 +325,19 @@ class ind_est_exact extends pwr_test_base;
       if (!p.win_valid) fail($sformatf("cycle %0d: no win_valid %0d cycles after the window strobe", t, WinDelay));
       if (p.socket_pwr != pwr_t'(s)) fail($sformatf("cycle %0d: socket power %0d, expected %0d", t, p.socket_pwr, s));
       last_socket = s;
+      foreach (last_part[k]) last_part[k] = part_expect.pop_front();
+      foreach (last_dom[k]) last_dom[k] = dom_expect.pop_front();
     end else begin
       if (p.win_valid) fail($sformatf("cycle %0d: win_valid with no window strobe %0d cycles before", t, WinDelay));
       if (p.socket_pwr != pwr_t'(last_socket))
         fail($sformatf("cycle %0d: socket power changed to %0d between window pulses", t, p.socket_pwr));
     end
+    foreach (last_part[k])
+    if (q.part_pwr[k] != pwr_t'(last_part[k]))
+      fail($sformatf("cycle %0d: partition %0d window power %0d, expected %0d", t, k, q.part_pwr[k], last_part[k]));
+    foreach (last_dom[k])
+    if (q.dom_pwr[k] != pwr_t'(last_dom[k]))
+      fail($sformatf("cycle %0d: domain %0d window power %0d, expected %0d", t, k, q.dom_pwr[k], last_dom[k]));
 
     // Period averages, partitions summed with the map active after the boundary
     if (avg_due.size() > 0 && avg_due[0] == t) begin
@@ -356,6 +428,7 @@ class ind_est_exact extends pwr_test_base;
     strobe_prob = prob;
     random_rates();
     random_temps();
+    wr(RegIdleThr, ($urandom_range(0, 5) == 0) ? 0 : $urandom_range(1, 8192));
     env.wait_cycles(cycles);
     progress($sformatf(
              "%s: %0d records, %0d overwritten captures, %0d windows and %0d averages checked so far",
@@ -373,12 +446,23 @@ class ind_est_exact extends pwr_test_base;
     env.evt_window = 1;
     foreach (env.evt_offset[d]) env.evt_offset[d] = 0;
     pwr_start();
+    q = kpc_ind_pkg::ind_probe;
+    if (q == null) begin
+      error("independent-check probe not bound, compile with dv/ref/kpc_ref.f");
+      return;
+    end
     foreach (est_model[c]) begin
       est_model[c] = 0;
       leak_model[c] = 0;
+      idle_model[c] = 1'b0;
       period_sum[c] = 0;
       pending[c] = 1'b0;
+      track_low[c] = 15;
+      cap_low[c] = 15;
+      overrun_due[c] = 1'b0;
     end
+    foreach (last_part[k]) last_part[k] = 0;
+    foreach (last_dom[k]) last_dom[k] = 0;
     model_on = 1'b1;
     progress("model running from reset; V/F table spread over the codes, sensors masked");
     for (int r = 0; r < 64; r++) wr(vf_addr(r), (r < 8) ? 0 : ((r >= 59) ? 255 : (r - 8) * 5));
@@ -429,8 +513,17 @@ class ind_est_exact extends pwr_test_base;
              windows_checked,
              averages_checked
              ));
+    progress($sformatf(
+             "%0d idle records, %0d records with a limit below 15 in the window (%0d idle, %0d busy), %0d overrun pulses",
+             idle_records,
+             idle_low_limit + busy_low_limit,
+             idle_low_limit,
+             busy_low_limit,
+             overrun_pulses
+             ));
     if (errors_reported > 20) progress($sformatf("%0d mismatches in all, the first 20 reported", errors_reported));
     check(exact_records > 2000, "too few records checked exactly");
+    check(idle_records > 100 && exact_records - idle_records > 100, "idle and busy records not both reached");
     check(overruns > 50 && grant_collisions > 0, "overwrite and grant-cycle collisions not reached");
     check(windows_checked > 200 && averages_checked >= 10, "too few windows or averages checked");
   endtask

@@ -21,6 +21,9 @@ class ind_pi_guard extends pwr_review_base;
   int unsigned enable_drops = 0;
   int unsigned errors_reported = 0;
   bit guard_en_last = 1'b0;
+  longint unsigned busy_from = 0;
+  longint unsigned busy_to = 0;
+  int unsigned busy_updates = 0;
 
   function new(kpc_env env);
     super.new(env, "ind_pi_guard");
@@ -36,6 +39,15 @@ class ind_pi_guard extends pwr_review_base;
   virtual function void on_cycle(longint unsigned t);
     if (!model_on) return;
     cycles_checked++;
+
+    // PI busy from the cycle after alloc_done through ratio_valid, 2 + NumCores + 10 * NumParts cycles later
+    if (p.pi_busy != (busy_to != 0 && t >= busy_from && t <= busy_to))
+      fail($sformatf("cycle %0d: PI busy %0d, expected high from cycle %0d to %0d", t, p.pi_busy, busy_from, busy_to));
+    if (p.alloc_done) begin
+      busy_from = t + 1;
+      busy_to   = t + MaxCores + 10 * MaxParts + 2;
+      busy_updates++;
+    end
     foreach (cap_model[c]) begin
       if (p.guard_cap[c] != disp_t'(cap_model[c])) begin
         fail($sformatf("cycle %0d: core %0d guard cap %0d, expected %0d", t, c, p.guard_cap[c], cap_model[c]));
@@ -125,7 +137,12 @@ class ind_pi_guard extends pwr_review_base;
                ));
     end
     model_on = 1'b0;
-    progress($sformatf("%0d cycles of 32 caps checked, %0d guard disables", cycles_checked, enable_drops));
+    progress($sformatf(
+             "%0d cycles of 32 caps and PI busy checked, %0d guard disables, %0d updates",
+             cycles_checked,
+             enable_drops,
+             busy_updates
+             ));
     if (errors_reported > 20) progress($sformatf("%0d mismatches in all, the first 20 reported", errors_reported));
     check(steps_down > 100 && steps_up > 100 && at_bottom > 0 && margin_holds > 0 && enable_drops >= 3,
           "guard cases not reached: steps down and up, the bottom, the margin band and a disable");

@@ -4,6 +4,8 @@
 `define IND_SEQ_RULES_SVH
 `include "pwr_common.svh"
 
+import kpc_ind_pkg::*;
+
 class ind_seq_rules extends pwr_test_base;
   typedef enum int {
     PhaseVtop,
@@ -43,6 +45,15 @@ class ind_seq_rules extends pwr_test_base;
   int therm_floor[MaxDomains];
   bit model_on = 1'b0;
   longint unsigned quiet_until = 0;
+  virtual kpc_ind_probe_if q;
+
+  // Handshake ages for the timeout
+  bit v_launched[MaxDomains];
+  bit c_launched[MaxDomains];
+  longint unsigned v_rise_cycle[MaxDomains];
+  longint unsigned c_rise_cycle[MaxDomains];
+  longint unsigned timeout_cycles = 0;
+  longint unsigned timeout_checks = 0;
 
   // Figures
   int unsigned launches[string];
@@ -174,6 +185,39 @@ class ind_seq_rules extends pwr_test_base;
       bit peak_hold;
       bit v_free;
       bit c_free;
+
+      // Timeout: a channel open for hs_timeout cycles or more, counted from the first request cycle
+      if (v_rise) begin
+        v_launched[d]   = 1'b1;
+        v_rise_cycle[d] = t;
+      end
+      if (c_rise) begin
+        c_launched[d]   = 1'b1;
+        c_rise_cycle[d] = t;
+      end
+      begin
+        longint unsigned hs = p.glob.hs_timeout;
+        bit v_open = v_launched[d] && (vreq.req || vr_ack_last[d]);
+        bit c_open = c_launched[d] && (creq.req || cg_ack_last[d]);
+        bit late = hs != 0 && ((v_open && t - v_rise_cycle[d] >= hs) || (c_open && t - c_rise_cycle[d] >= hs));
+        if (t > quiet_until) begin
+          timeout_checks++;
+          if (late) timeout_cycles++;
+          if (q.timeout[d] != late)
+            fail($sformatf(
+                 "cycle %0d: domain %0d timeout %0d, expected %0d (hs_timeout %0d, voltage open %0d age %0d, clock open %0d age %0d)",
+                 t,
+                 d,
+                 q.timeout[d],
+                 late,
+                 hs,
+                 v_open,
+                 t - v_rise_cycle[d],
+                 c_open,
+                 t - c_rise_cycle[d]
+                 ));
+        end
+      end
 
       // A clock request is busy from its first cycle
       if (c_rise) begin
@@ -311,6 +355,15 @@ class ind_seq_rules extends pwr_test_base;
       therm_floor[d] = 8;
     end
     pwr_start();
+    q = kpc_ind_pkg::ind_probe;
+    if (q == null) begin
+      error("independent-check probe not bound, compile with dv/ref/kpc_ref.f");
+      return;
+    end
+    foreach (v_launched[d]) begin
+      v_launched[d] = 1'b0;
+      c_launched[d] = 1'b0;
+    end
     model_on = 1'b1;
     pwr_timebase(200, 20);
     program_weights();
@@ -342,6 +395,9 @@ class ind_seq_rules extends pwr_test_base;
         quiet_wr(RegVfGuard, $urandom_range(0, 12));
       end
       env.wait_cycles($urandom_range(1500, 3500));
+      // A short handshake timeout in some periods
+      if (k % 3 == 1) quiet_wr(RegHsTimeout, $urandom_range(0, 3) == 0 ? 0 : $urandom_range(20, 300));
+      else if (k % 3 == 2) quiet_wr(RegHsTimeout, 3000);
       if (pick == 5) env.platform.set_prochot(1'b0, 300);
       if (pick == 6 || pick == 7) quiet_wr(dom_addr(d, DomPeakLimit), 16'hFFFF);
       wait_periods(1);
@@ -364,6 +420,8 @@ class ind_seq_rules extends pwr_test_base;
     check(launches.exists("F") && launches.exists("2") && launches.exists("3") && launches.exists("4"
           ) && launches.exists("5"), "rules F, 2, 3, 4 and 5 not all reached");
     check(peak_blocks > 0, "no raise held by a peak throttle");
+    progress($sformatf("timeout checked in %0d domain-cycles, high in %0d", timeout_checks, timeout_cycles));
+    check(timeout_cycles > 0, "no handshake reached the timeout");
   endtask
 endclass
 
