@@ -60,6 +60,16 @@ class ind_seq_rules extends pwr_test_base;
   longint unsigned decisions = 0;
   int unsigned holds_seen = 0;
   int unsigned peak_blocks = 0;
+  int unsigned stretch_blocks = 0;
+
+  // Running state of the sequencer and the raise before a table switch
+  bit running = 1'b0;
+  bit raise_window = 1'b0;
+  bit any_open = 1'b0;
+  int unsigned enables = 0;
+  int unsigned stops = 0;
+  longint unsigned active_checks = 0;
+  int unsigned stretch_cycles = 0;
   int unsigned errors_reported = 0;
 
   function new(kpc_env env);
@@ -163,6 +173,7 @@ class ind_seq_rules extends pwr_test_base;
   endfunction
 
   function bit same(launch_t l, bit v_rise, bit c_rise, int value);
+    if (l.rule == "any") return 1'b1;
     if (l.voltage != v_rise || l.clock != c_rise) return 1'b0;
     return !(v_rise || c_rise) || l.value == value;
   endfunction
@@ -175,6 +186,7 @@ class ind_seq_rules extends pwr_test_base;
 
   virtual function void on_cycle(longint unsigned t);
     if (!model_on) return;
+    any_open = 1'b0;
     for (int d = 0; d < int'(MaxDomains); d++) begin
       vr_req_t vreq = env.vif.vr_req[d];
       cg_req_t creq = env.vif.cg_req[d];
@@ -200,6 +212,7 @@ class ind_seq_rules extends pwr_test_base;
         bit v_open = v_launched[d] && (vreq.req || vr_ack_last[d]);
         bit c_open = c_launched[d] && (creq.req || cg_ack_last[d]);
         bit late = hs != 0 && ((v_open && t - v_rise_cycle[d] >= hs) || (c_open && t - c_rise_cycle[d] >= hs));
+        if (v_open || c_open) any_open = 1'b1;
         if (t > quiet_until) begin
           timeout_checks++;
           if (late) timeout_cycles++;
@@ -283,7 +296,22 @@ class ind_seq_rules extends pwr_test_base;
       peak_hold = p.seq_peak_thr[d] || peak_cur[d] || peak_last[d];
       v_free = !vreq.req && !vr_ack_last[d] && !vack;
       c_free = !creq.req && !cg_ack_last[d] && !lock;
-      if (armed[d] && p.glob.dvfs_en && p.dvfs_active) begin
+      if (armed[d] && !p.glob.dvfs_en) begin
+        // No launch is decided with the enable low
+        expect_old[d] = decide_none();
+        expect_new[d] = decide_none();
+        held_old[d] = held_of(d, q_req[d], peak_hold);
+        held_new[d] = held_of(d, p.ratio_valid ? int'(p.dom_ratio[d]) : q_req[d], peak_hold);
+        have_expect[d] = 1'b1;
+      end else if (armed[d] && !p.dvfs_active) begin
+        // The raise before a table switch follows other rules, only the held flag is checked
+        expect_old[d] = decide_none();
+        expect_old[d].rule = "any";
+        expect_new[d] = expect_old[d];
+        held_old[d] = held_of(d, q_req[d], peak_hold);
+        held_new[d] = held_of(d, p.ratio_valid ? int'(p.dom_ratio[d]) : q_req[d], peak_hold);
+        have_expect[d] = 1'b1;
+      end else if (armed[d] && p.glob.dvfs_en && p.dvfs_active) begin
         int q_new = p.ratio_valid ? int'(p.dom_ratio[d]) : q_req[d];
         expect_old[d] = decide(d, q_req[d], v_free, c_free, peak_hold);
         expect_new[d] = decide(d, q_new, v_free, c_free, peak_hold);
@@ -291,6 +319,15 @@ class ind_seq_rules extends pwr_test_base;
         held_new[d] = held_of(d, q_new, peak_hold);
         have_expect[d] = 1'b1;
         if (peak_hold && target(d, q_req[d]) > ratio[d] && both_free(v_free, c_free)) peak_blocks++;
+        if (!peak_hold && p.dom_stretch[d] && target(
+                d, q_req[d]
+            ) > ratio[d] && both_free(
+                v_free, c_free
+            ) && vc[d] >= need(
+                target(d, q_req[d])
+            ))
+          stretch_blocks++;
+        if (p.dom_stretch[d]) stretch_cycles++;
       end
 
       // State after this cycle
@@ -315,6 +352,45 @@ class ind_seq_rules extends pwr_test_base;
       vr_ack_last[d] = vack;
       cg_ack_last[d] = lock;
     end
+
+    // active_o follows the running state outside a raise
+    if (!raise_window) begin
+      active_checks++;
+      if (p.dvfs_active != running)
+        fail($sformatf("cycle %0d: active %0d, the sequencer is %s", t, p.dvfs_active, running ? "running" : "stopped"
+             ));
+    end else if (p.dvfs_active) raise_window = 1'b0;
+
+    // Runs from the cycle after the enable is seen, stops after the first cycle with no channel open
+    if (p.glob.dvfs_en) begin
+      if (!running) begin
+        enables++;
+        raise_window = !all_ready();
+      end
+      running = 1'b1;
+    end else if (running && !any_open) begin
+      running = 0;
+      stops++;
+      raise_window = 1'b0;
+    end
+  endfunction
+
+  // Every domain covers the programmed table at an enable, with no channel open after a stop
+  function bit all_ready();
+    foreach (phase[d]) begin
+      if (phase[d] == PhaseFboot && vc[d] < need(63)) return 1'b0;
+      if ((phase[d] == PhaseSettle || phase[d] == PhaseRun) && vc[d] < need(ratio[d])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function launch_t decide_none();
+    launch_t l;
+    l.voltage = 1'b0;
+    l.clock = 1'b0;
+    l.value = 0;
+    l.rule = "none";
+    return l;
   endfunction
 
   static function bit both_free(bit a, bit b);
@@ -372,8 +448,10 @@ class ind_seq_rules extends pwr_test_base;
     pwr_wr(RegVfGuard, 2);
     pwr_wr(RegHsTimeout, 3000);
     pwr_wr(RegRatioLimits, 32'h0000_1808);
-    set_ctrl(1'b0, 1'b1);
-    progress("DVFS enabled with capping off, so every period publishes the ceiling ratio");
+    // Detector counts held well above every droop threshold, so stretches come only from the test
+    foreach (env.det[c]) env.det[c].force_count = 60;
+    set_ctrl(1'b0, 1'b1, 1'b0, 1'b1);
+    progress("DVFS and droop response enabled with capping off, so every period publishes the ceiling ratio");
     wait_periods(2);
 
     for (int unsigned k = 0; k < 24; k++) begin
@@ -394,7 +472,21 @@ class ind_seq_rules extends pwr_test_base;
       end else if (pick < 9) begin
         quiet_wr(RegVfGuard, $urandom_range(0, 12));
       end
-      env.wait_cycles($urandom_range(1500, 3500));
+      // A deep droop on one domain early in the period, while raises of the last boundary may still run
+      begin
+        int unsigned ds = $urandom_range(0, MaxDomains - 1);
+        env.wait_cycles($urandom_range(0, 300));
+        for (int k2 = 0; k2 < 4; k2++) env.det[4*ds+k2].force_count = 0;
+        env.wait_cycles($urandom_range(200, 1500));
+        for (int k2 = 0; k2 < 4; k2++) env.det[4*ds+k2].force_count = 60;
+        env.wait_cycles($urandom_range(500, 1500));
+      end
+      // DVFS off for a while in some periods
+      if (k % 5 == 4) begin
+        set_ctrl(1'b0, 1'b0, 1'b0, 1'b1);
+        env.wait_cycles($urandom_range(1, 1200));
+        set_ctrl(1'b0, 1'b1, 1'b0, 1'b1);
+      end
       // A short handshake timeout in some periods
       if (k % 3 == 1) quiet_wr(RegHsTimeout, $urandom_range(0, 3) == 0 ? 0 : $urandom_range(20, 300));
       else if (k % 3 == 2) quiet_wr(RegHsTimeout, 3000);
@@ -420,6 +512,10 @@ class ind_seq_rules extends pwr_test_base;
     check(launches.exists("F") && launches.exists("2") && launches.exists("3") && launches.exists("4"
           ) && launches.exists("5"), "rules F, 2, 3, 4 and 5 not all reached");
     check(peak_blocks > 0, "no raise held by a peak throttle");
+    progress($sformatf("%0d stretch cycles, %0d clock raises held by a stretch", stretch_cycles, stretch_blocks));
+    progress($sformatf("%0d enables, %0d stops, active checked in %0d cycles", enables, stops, active_checks));
+    check(enables >= 4 && stops >= 1, "DVFS enable and stop not reached");
+    check(stretch_blocks > 0, "no clock raise held by a stretch");
     progress($sformatf("timeout checked in %0d domain-cycles, high in %0d", timeout_checks, timeout_cycles));
     check(timeout_cycles > 0, "no handshake reached the timeout");
   endtask
