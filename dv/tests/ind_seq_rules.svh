@@ -470,7 +470,7 @@ class ind_seq_rules extends pwr_test_base;
       end else if (pick < 8) begin
         quiet_wr(dom_addr(d, DomPeakLimit), 1);
       end else if (pick < 9) begin
-        quiet_wr(RegVfGuard, $urandom_range(0, 12));
+        pwr_wr(RegVfGuard, $urandom_range(0, 12));
       end
       // A deep droop on one domain early in the period, while raises of the last boundary may still run
       begin
@@ -492,6 +492,10 @@ class ind_seq_rules extends pwr_test_base;
       else if (k % 3 == 2) quiet_wr(RegHsTimeout, 3000);
       if (pick == 5) env.platform.set_prochot(1'b0, 300);
       if (pick == 6 || pick == 7) quiet_wr(dom_addr(d, DomPeakLimit), 16'hFFFF);
+      // Raise the guardband under running rails once PROCHOT is released, so that rule 1 repairs them, and
+      // lower it later. The rules read the guardband of each cycle, so these writes need no quiet window.
+      if (k == 10) pwr_wr(RegVfGuard, 14);
+      if (k == 16) pwr_wr(RegVfGuard, 1);
       wait_periods(1);
       if (k % 4 == 3) begin
         string line = "";
@@ -509,8 +513,8 @@ class ind_seq_rules extends pwr_test_base;
     model_on = 1'b0;
     if (errors_reported > 20) progress($sformatf("%0d mismatches in all, the first 20 reported", errors_reported));
     foreach (phase[d]) check(phase[d] == PhaseRun, $sformatf("domain %0d never reached RUN", d));
-    check(launches.exists("F") && launches.exists("2") && launches.exists("3") && launches.exists("4"
-          ) && launches.exists("5"), "rules F, 2, 3, 4 and 5 not all reached");
+    check(launches.exists("1") && launches.exists("F") && launches.exists("2") && launches.exists("3"
+          ) && launches.exists("4") && launches.exists("5"), "rules 1, F, 2, 3, 4 and 5 not all reached");
     check(peak_blocks > 0, "no raise held by a peak throttle");
     progress($sformatf("%0d stretch cycles, %0d clock raises held by a stretch", stretch_cycles, stretch_blocks));
     progress($sformatf("%0d enables, %0d stops, active checked in %0d cycles", enables, stops, active_checks));
