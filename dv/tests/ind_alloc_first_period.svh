@@ -151,16 +151,16 @@ class ind_alloc_first_period extends pwr_test_base;
 
   virtual task run();
     progress("reset; tenants and domain caps written before the first period strobe");
+    foreach (sust_reg[d]) begin
+      sust_reg[d]  = 16'hFFFF;
+      sust_plan[d] = 16'hFFFF;
+    end
     pwr_start();
     program_weights();
     foreach (env.core[c]) env.core[c].set_activity(1.0);
 
     // Random guarantees of 10 to 16 W and caps 2 to 6 W below them. The sustained limit power lies above
     // the guarantee in the first domain and between the cap and the guarantee in the second.
-    foreach (sust_reg[d]) begin
-      sust_reg[d]  = 16'hFFFF;
-      sust_plan[d] = 16'hFFFF;
-    end
     foreach (guar_lsb[k]) begin
       longint want;
       longint unsigned pl;
