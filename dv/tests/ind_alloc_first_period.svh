@@ -1,4 +1,4 @@
-// Guarantees under a domain cap from the first allocation after reset
+// First allocation after reset
 
 `ifndef IND_ALLOC_FIRST_PERIOD_SVH
 `define IND_ALLOC_FIRST_PERIOD_SVH
@@ -9,7 +9,7 @@ class ind_alloc_first_period extends pwr_test_base;
   localparam int unsigned BucketWindows = 60;
   localparam int unsigned AllocsAfterCap = 3;
 
-  // Two domains, each with a guaranteed tenant and a greedy one on the same rail
+  // Tenants of two shared domains
   int unsigned dom_of[Domains] = '{0, 5};
   longint guar_lsb[Domains];
   longint cap_lsb[Domains];
@@ -20,7 +20,7 @@ class ind_alloc_first_period extends pwr_test_base;
   longint unsigned sust_checks = 0;
   int unsigned sust_errors = 0;
 
-  // First bucket strobe after reset, and the allocations seen on each side of the first caps
+  // First caps and allocations
   longint unsigned first_bucket = 0;
   bit bucket_seen = 1'b0;
   int unsigned allocs_before = 0;
@@ -33,24 +33,24 @@ class ind_alloc_first_period extends pwr_test_base;
     super.new(env, "ind_alloc_first_period");
   endfunction
 
-  // Sustained limit as power at a voltage code, as the current limiter converts it
+  // Limit power at a code
   static function longint unsigned limit_pwr(longint unsigned amps, longint unsigned code);
     return (amps * code * 5242) >> 16;
   endfunction
 
-  // Cap of domain d visible from 56 + 39 d cycles after the first bucket strobe
+  // Check whether the first cap is out
   function bit cap_computed(int unsigned d, longint unsigned t);
     return bucket_seen && t >= first_bucket + 56 + 39 * d;
   endfunction
 
-  // Replace the limiter's inputs of the running allocation by the values the specification gives
+  // Set the limiter inputs of the allocation
   virtual function void on_cycle(longint unsigned t);
-    // Limit power of every domain from the SUST_LIMIT written and the voltage code, once both are steady
+    // Check the limit power once steady
     if (t > sust_write_cycle + 2 * MaxDomains + 8) begin
       for (int d = 0; d < int'(MaxDomains); d++) begin
         longint unsigned pl = limit_pwr(sust_reg[d], p.dom_state[d].vcode);
         sust_checks++;
-        // Report the first few mismatches in full and count the rest
+        // Report the first mismatches
         if (p.dom_sust_pwr[d] != pwr_t'(pl)) begin
           sust_errors++;
           if (sust_errors <= 8)
@@ -86,12 +86,12 @@ class ind_alloc_first_period extends pwr_test_base;
         check(longint'(p.dom_cap[d]) <= dom_cap_max[d], $sformatf(
               "cycle %0d: domain %0d cap %0d above CAP_MAX %0d", t, d, p.dom_cap[d], dom_cap_max[d]));
       end
-      // Limit power from reset on, the same rule before and after the first cap
+      // Use the limit power from reset on
       run_in.dom_sust_pwr[d] = pl;
     end
   endfunction
 
-  // Every guarantee whole in every allocation, the first included
+  // Check every guarantee
   virtual function void on_alloc(longint unsigned t);
     string when;
     if (cap_done[dom_of[0]] && cap_done[dom_of[Domains-1]]) allocs_after++;
@@ -113,7 +113,7 @@ class ind_alloc_first_period extends pwr_test_base;
                run_in.dom_cap[d],
                p.dom_oversub[d]
                ));
-      // The tenant keeps its guarantee up to max(C, S), less a residue of one LSB per core of the partition
+      // Allow the core phase residue of one LSB per core
       if (guaranteed < bound_lsb[k] - 1) begin
         short_allocs++;
         if (real'(bound_lsb[k] - guaranteed) / 1024.0 > worst_short_w)
@@ -159,8 +159,8 @@ class ind_alloc_first_period extends pwr_test_base;
     program_weights();
     foreach (env.core[c]) env.core[c].set_activity(1.0);
 
-    // Random guarantees of 10 to 16 W and caps 2 to 6 W below them. The sustained limit power lies above
-    // the guarantee in the first domain and between the cap and the guarantee in the second.
+    // Draw guarantees, caps and limits. The limit power lies above the guarantee in the first domain and
+    // between the cap and the guarantee in the second.
     foreach (guar_lsb[k]) begin
       longint want;
       longint unsigned pl;
@@ -173,7 +173,7 @@ class ind_alloc_first_period extends pwr_test_base;
       bound_lsb[k] = (longint'(pl) < guar_lsb[k]) ? longint'(pl) : guar_lsb[k];
     end
 
-    // Cores 4d, 4d+1 in the guaranteed partition, 4d+2, 4d+3 in the greedy one, every other core idle
+    // Map the tenants
     pwr_wr(RegMode, 32'h0000_0000 | ((2 * Domains + 1) << 8));
     pwr_wr(RegSocketLimit, 150 * 1024);
     foreach (env.core[c]) begin
@@ -205,7 +205,7 @@ class ind_alloc_first_period extends pwr_test_base;
     pwr_wr(part_addr(2 * Domains, PartDemand), 0);
     set_ctrl(1'b1, 1'b0);
 
-    // Shorter periods and buckets from the first boundary on, so the first caps come a few allocations later
+    // Shorten periods and buckets
     wr(RegBucketWindows, BucketWindows);
     pwr_timebase(200, 20);
     check(env.vif.cycle + 100 < 40000, $sformatf(

@@ -1,4 +1,4 @@
-// Estimator against a cycle model: grant order, records, window sums and period averages
+// Estimator cycle model
 
 `ifndef IND_EST_EXACT_SVH
 `define IND_EST_EXACT_SVH
@@ -23,7 +23,7 @@ class ind_est_exact extends pwr_test_base;
     leak_table_t leak;
   } hist_t;
 
-  // Grant in flight, finished RecordDelay cycles after its grant
+  // Grant in flight
   typedef struct {
     longint unsigned grant;
     int unsigned     core;
@@ -34,7 +34,7 @@ class ind_est_exact extends pwr_test_base;
   hist_t hist[HistDepth];
   virtual kpc_ind_probe_if q;
 
-  // Capture registers and the scheduler
+  // Captures and scheduler
   delta_t cap_delta[MaxCores][NumEventsFixed];
   bit pending[MaxCores];
   int unsigned track_low[MaxCores];
@@ -45,7 +45,7 @@ class ind_est_exact extends pwr_test_base;
   bit granted_any = 1'b0;
   flight_t flights[$];
 
-  // Published values of the model
+  // Published values
   longint est_model[MaxCores];
   longint leak_model[MaxCores];
   bit idle_model[MaxCores];
@@ -62,7 +62,7 @@ class ind_est_exact extends pwr_test_base;
   longint last_socket = 0;
   bit avg_seen_once = 1'b0;
 
-  // Stimulus: strobe probability per core in 1/10000 per cycle
+  // Strobe probability in 1/10000
   int unsigned strobe_prob = 20;
   bit model_on = 1'b0;
 
@@ -86,14 +86,14 @@ class ind_est_exact extends pwr_test_base;
     super.new(env, "ind_est_exact");
   endfunction
 
-  // Report the first mismatches in full and count the rest
+  // Report the first mismatches
   function void fail(string msg);
     errors_reported++;
     if (errors_reported <= 20) error(msg);
     else errors++;
   endfunction
 
-  // Bilinear leakage with floor steps and flat top segments
+  // Bilinear leakage with floors
   static function longint leak_of(const ref leak_table_t row_lo, const ref leak_table_t row_hi, input int unsigned v,
                                   input int unsigned temp);
     int unsigned vi = v >> 4;
@@ -109,7 +109,7 @@ class ind_est_exact extends pwr_test_base;
     return a + ((b - a) * longint'(tf) >>> 9);
   endfunction
 
-  // Finish a grant: compare the record of this cycle with the model
+  // Compare a finished grant
   function void finish(flight_t f, longint unsigned t);
     hist_t g = hist[f.grant%HistDepth];
     hist_t lo = hist[(f.grant+1)%HistDepth];
@@ -147,7 +147,7 @@ class ind_est_exact extends pwr_test_base;
            ));
       return;
     end
-    // Idle on the lowest dispatch limit of the measured window
+    // Judge idle on the lowest limit
     idle = dyn * 15 < longint'(sh.idle_thr) * longint'(f.lowest);
     if (!stable) begin
       skipped_records++;
@@ -181,12 +181,12 @@ class ind_est_exact extends pwr_test_base;
     end
   endfunction
 
-  // Scheduler, capture and publish model, one call per cycle
+  // Model one cycle
   function void model_cycle(longint unsigned t);
     hist_t h;
     int unsigned grant_core = MaxCores;
 
-    // Inputs of this cycle into the history
+    // Record the inputs
     foreach (h.vcode[d]) h.vcode[d] = p.est_dom_state[d].vcode;
     foreach (h.temp[c]) h.temp[c] = p.est_temp[c];
     foreach (h.weight[e]) h.weight[e] = p.weight[e];
@@ -195,7 +195,7 @@ class ind_est_exact extends pwr_test_base;
     h.leak = p.leak;
     hist[t%HistDepth] = h;
 
-    // Grant: lowest pending core above the last, at least GrantGap cycles after the previous grant
+    // Grant round robin
     if (!granted_any || t >= last_grant_cycle + GrantGap) begin
       for (int k = 1; k <= int'(MaxCores); k++) begin
         int unsigned c = (last_grant + k) % MaxCores;
@@ -218,7 +218,7 @@ class ind_est_exact extends pwr_test_base;
       granted_any = 1'b1;
     end
 
-    // Overwrite pulses of the strobes in the cycle before
+    // Check overwrite pulses
     foreach (overrun_due[c]) begin
       if (q.overrun[c] != overrun_due[c])
         fail($sformatf("cycle %0d: core %0d overrun %0d, expected %0d", t, c, q.overrun[c], overrun_due[c]));
@@ -226,8 +226,8 @@ class ind_est_exact extends pwr_test_base;
       overrun_due[c] = 1'b0;
     end
 
-    // Strobes after the grant: the grant keeps the older deltas, a pending capture is overwritten.
-    // The lowest dispatch limit runs from the previous strobe cycle to this one, both included.
+    // Capture strobes after the grant, so that a grant keeps the older deltas. The lowest limit runs from
+    // the previous strobe cycle to this one, both included.
     foreach (pending[c]) begin
       int unsigned low = (int'(q.dispatch[c]) < int'(track_low[c])) ? int'(q.dispatch[c]) : track_low[c];
       if (!p.evt_valid[c]) begin
@@ -245,12 +245,12 @@ class ind_est_exact extends pwr_test_base;
       pending[c] = 1'b1;
     end
 
-    // Records of this cycle
+    // Match records
     if (flights.size() > 0 && flights[0].grant + RecordDelay == t) finish(flights.pop_front(), t);
     else if (p.est.valid)
       fail($sformatf("cycle %0d: record for core %0d that the model does not expect", t, p.est.core));
 
-    // Latest estimates change only with their records
+    // Check latest estimates
     foreach (est_model[c]) begin
       if (p.core_est[c] != pwr_core_t'(est_model[c]) || p.core_leak[c] != pwr_core_t'(leak_model[c])) begin
         fail($sformatf(
@@ -271,7 +271,7 @@ class ind_est_exact extends pwr_test_base;
       end
     end
 
-    // Window snapshot, records of this cycle included
+    // Take the window snapshot
     if (p.tick.window) begin
       longint s = 0;
       foreach (est_model[c]) begin
@@ -280,7 +280,7 @@ class ind_est_exact extends pwr_test_base;
       end
       win_expect.push_back(s);
       win_due.push_back(t + WinDelay);
-      // Partition and domain sums with the map of the strobe cycle
+      // Sum partitions and domains
       begin
         longint part[  MaxParts];
         longint dom [MaxDomains];
@@ -317,7 +317,7 @@ class ind_est_exact extends pwr_test_base;
       end
     end
 
-    // Window sums
+    // Check window sums
     if (win_due.size() > 0 && win_due[0] == t) begin
       longint s = win_expect.pop_front();
       void'(win_due.pop_front());
@@ -339,7 +339,7 @@ class ind_est_exact extends pwr_test_base;
     if (q.dom_pwr[k] != pwr_t'(last_dom[k]))
       fail($sformatf("cycle %0d: domain %0d window power %0d, expected %0d", t, k, q.dom_pwr[k], last_dom[k]));
 
-    // Period averages, partitions summed with the map active after the boundary
+    // Check period averages
     if (avg_due.size() > 0 && avg_due[0] == t) begin
       longint a[MaxCores];
       longint part[MaxParts];
@@ -369,11 +369,11 @@ class ind_est_exact extends pwr_test_base;
     if (!model_on) return;
     model_cycle(t);
 
-    // Strobes for the next cycle
+    // Draw next strobes
     foreach (env.core[c]) env.core[c].evt_en = ($urandom_range(0, 9999) < strobe_prob);
   endfunction
 
-  // Random inputs of the estimator
+  // Random inputs
   function void random_rates();
     foreach (env.core[c]) begin
       int unsigned kind = $urandom_range(0, 9);
@@ -421,7 +421,7 @@ class ind_est_exact extends pwr_test_base;
       end
   endtask
 
-  // Strobe rate, from sparse strobes to a pending set that never empties
+  // Run one strobe rate
   task automatic phase(string what, int unsigned prob, int unsigned cycles);
     int unsigned records_before = records;
     int unsigned over = overruns;
@@ -441,7 +441,7 @@ class ind_est_exact extends pwr_test_base;
   endtask
 
   virtual task run();
-    // No core strobes until the model runs, so that it starts from the reset state
+    // Hold strobes until the model runs
     foreach (env.core[c]) env.core[c].evt_en = 1'b0;
     env.evt_window = 1;
     foreach (env.evt_offset[d]) env.evt_offset[d] = 0;
@@ -475,7 +475,7 @@ class ind_est_exact extends pwr_test_base;
     set_ctrl(1'b0, 1'b1);
     pwr_timebase(200, 20);
 
-    // First period at the reset timebase, then 4,000-cycle periods with a new map on some boundaries
+    // Vary rates, maps and weights
     phase("first period, sparse strobes", 20, 20000);
     phase("first period, dense strobes", 400, 20000);
     for (int unsigned k = 0; k < 12; k++) begin

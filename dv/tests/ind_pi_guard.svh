@@ -1,4 +1,4 @@
-// Budget guard caps against a cycle model under random loads, margins and enables
+// Budget guard cycle model
 
 `ifndef IND_PI_GUARD_SVH
 `define IND_PI_GUARD_SVH
@@ -35,12 +35,12 @@ class ind_pi_guard extends pwr_review_base;
     else errors++;
   endfunction
 
-  // Compare this cycle's caps, then form the caps of the next cycle
+  // Check caps and busy
   virtual function void on_cycle(longint unsigned t);
     if (!model_on) return;
     cycles_checked++;
 
-    // PI busy from the cycle after alloc_done through ratio_valid, 2 + NumCores + 10 * NumParts cycles later
+    // Check PI busy
     if (p.pi_busy != (busy_to != 0 && t >= busy_from && t <= busy_to))
       fail($sformatf("cycle %0d: PI busy %0d, expected high from cycle %0d to %0d", t, p.pi_busy, busy_from, busy_to));
     if (p.alloc_done) begin
@@ -79,7 +79,7 @@ class ind_pi_guard extends pwr_review_base;
     guard_en_last = p.glob.guard_en;
   endfunction
 
-  // Each core draws a random share of 0 to 2.5 times an even split of the limit
+  // Draw random loads
   function void random_loads(real limit_w);
     foreach (env.core[c]) begin
       real share = limit_w / real'(MaxCores);
@@ -118,7 +118,7 @@ class ind_pi_guard extends pwr_review_base;
       endcase
       pwr_wr(RegGuardMargin, margin);
       random_loads(limit_w);
-      // Drop the guard for part of some periods
+      // Drop the guard briefly
       if (k % 4 == 2) begin
         set_ctrl(1'b1, 1'b1, 1'b0);
         env.wait_cycles($urandom_range(100, 1500));

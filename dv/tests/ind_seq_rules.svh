@@ -1,4 +1,4 @@
-// Sequencer launches, operating point and held flag against the decision rules, cycle by cycle
+// Sequencer decision rules
 
 `ifndef IND_SEQ_RULES_SVH
 `define IND_SEQ_RULES_SVH
@@ -14,7 +14,7 @@ class ind_seq_rules extends pwr_test_base;
     PhaseRun
   } phase_e;
 
-  // Launch decided in one cycle: none, voltage or clock, with its value
+  // Decided launch
   typedef struct {
     bit voltage;
     bit clock;
@@ -22,7 +22,7 @@ class ind_seq_rules extends pwr_test_base;
     string rule;
   } launch_t;
 
-  // Per-domain state rebuilt from the pins
+  // Domain state from the pins
   phase_e phase[MaxDomains];
   int vc[MaxDomains];
   int ratio[MaxDomains];
@@ -47,7 +47,7 @@ class ind_seq_rules extends pwr_test_base;
   longint unsigned quiet_until = 0;
   virtual kpc_ind_probe_if q;
 
-  // Handshake ages for the timeout
+  // Handshake ages
   bit v_launched[MaxDomains];
   bit c_launched[MaxDomains];
   longint unsigned v_rise_cycle[MaxDomains];
@@ -62,7 +62,7 @@ class ind_seq_rules extends pwr_test_base;
   int unsigned peak_blocks = 0;
   int unsigned stretch_blocks = 0;
 
-  // Running state of the sequencer and the raise before a table switch
+  // Running state and raise
   bit running = 1'b0;
   bit raise_window = 1'b0;
   bit any_open = 1'b0;
@@ -82,7 +82,7 @@ class ind_seq_rules extends pwr_test_base;
     else errors++;
   endfunction
 
-  // Required code of a ratio from the active table, which stays the reset table in this test
+  // Required code, reset table
   function int need(int r);
     int v = int'(vf_reset(r)) + int'(p.glob.vf_guard);
     return (v > 255) ? 255 : v;
@@ -94,7 +94,7 @@ class ind_seq_rules extends pwr_test_base;
     return q;
   endfunction
 
-  // First matching rule of domain d in this cycle for a PI request q
+  // First matching rule
   function launch_t decide(int unsigned d, int q, bit v_free, bit c_free, bit peak_hold);
     launch_t l;
     int t = target(d, q);
@@ -198,7 +198,7 @@ class ind_seq_rules extends pwr_test_base;
       bit v_free;
       bit c_free;
 
-      // Timeout: a channel open for hs_timeout cycles or more, counted from the first request cycle
+      // Check the timeout
       if (v_rise) begin
         v_launched[d]   = 1'b1;
         v_rise_cycle[d] = t;
@@ -232,13 +232,13 @@ class ind_seq_rules extends pwr_test_base;
         end
       end
 
-      // A clock request is busy from its first cycle
+      // Mark the clock request busy
       if (c_rise) begin
         ratio_req[d] = creq.ratio;
         f_busy[d] = 1'b1;
       end
 
-      // Operating point as the pins define it
+      // Check the operating point
       if (p.dom_state[d].vcode != vcode_t'(vc[d]) || p.dom_state[d].ratio != ratio_t'(ratio[d]) ||
           p.dom_state[d].f_busy != f_busy[d] || p.dom_state[d].ratio_next != ratio_t'(f_busy[d] ? ratio_req[d] : ratio[d]))
         fail($sformatf(
@@ -255,7 +255,7 @@ class ind_seq_rules extends pwr_test_base;
              vc[d]
              ));
 
-      // Launch and held flag decided in the cycle before
+      // Check the last decision
       if (have_expect[d] && t > quiet_until) begin
         bit v_ok = same(
             expect_old[d], v_rise, c_rise, v_rise ? int'(vreq.code) : int'(creq.ratio)
@@ -292,19 +292,19 @@ class ind_seq_rules extends pwr_test_base;
       have_expect[d] = 1'b0;
       if (v_rise || c_rise) armed[d] = 1'b1;
 
-      // Decision of this cycle
+      // Decide this cycle
       peak_hold = p.seq_peak_thr[d] || peak_cur[d] || peak_last[d];
       v_free = !vreq.req && !vr_ack_last[d] && !vack;
       c_free = !creq.req && !cg_ack_last[d] && !lock;
       if (armed[d] && !p.glob.dvfs_en) begin
-        // No launch is decided with the enable low
+        // Expect no launch
         expect_old[d] = decide_none();
         expect_new[d] = decide_none();
         held_old[d] = held_of(d, q_req[d], peak_hold);
         held_new[d] = held_of(d, p.ratio_valid ? int'(p.dom_ratio[d]) : q_req[d], peak_hold);
         have_expect[d] = 1'b1;
       end else if (armed[d] && !p.dvfs_active) begin
-        // The raise before a table switch follows other rules, only the held flag is checked
+        // Check only held in a raise
         expect_old[d] = decide_none();
         expect_old[d].rule = "any";
         expect_new[d] = expect_old[d];
@@ -330,7 +330,7 @@ class ind_seq_rules extends pwr_test_base;
         if (p.dom_stretch[d]) stretch_cycles++;
       end
 
-      // State after this cycle
+      // Update the state
       if (vreq.req && vack) begin
         vc[d] = vreq.code;
         if (phase[d] == PhaseVtop) phase[d] = PhaseFboot;
@@ -353,7 +353,7 @@ class ind_seq_rules extends pwr_test_base;
       cg_ack_last[d] = lock;
     end
 
-    // active_o follows the running state outside a raise
+    // Check active_o
     if (!raise_window) begin
       active_checks++;
       if (p.dvfs_active != running)
@@ -361,7 +361,7 @@ class ind_seq_rules extends pwr_test_base;
              ));
     end else if (p.dvfs_active) raise_window = 1'b0;
 
-    // Runs from the cycle after the enable is seen, stops after the first cycle with no channel open
+    // Update the running state
     if (p.glob.dvfs_en) begin
       if (!running) begin
         enables++;
@@ -375,7 +375,7 @@ class ind_seq_rules extends pwr_test_base;
     end
   endfunction
 
-  // Every domain covers the programmed table at an enable, with no channel open after a stop
+  // Check readiness at an enable
   function bit all_ready();
     foreach (phase[d]) begin
       if (phase[d] == PhaseFboot && vc[d] < need(63)) return 1'b0;
@@ -397,7 +397,7 @@ class ind_seq_rules extends pwr_test_base;
     return a && b;
   endfunction
 
-  // Register writes that reach the sequencer a few cycles later: no check around them
+  // Write without checks nearby
   task automatic quiet_wr(logic [15:0] addr, logic [31:0] data);
     quiet_until = 64'hFFFF_FFFF_FFFF_FFFF;
     pwr_wr(addr, data);
@@ -448,7 +448,7 @@ class ind_seq_rules extends pwr_test_base;
     pwr_wr(RegVfGuard, 2);
     pwr_wr(RegHsTimeout, 3000);
     pwr_wr(RegRatioLimits, 32'h0000_1808);
-    // Detector counts held well above every droop threshold, so stretches come only from the test
+    // Hold detectors above the thresholds
     foreach (env.det[c]) env.det[c].force_count = 60;
     set_ctrl(1'b0, 1'b1, 1'b0, 1'b1);
     progress("DVFS and droop response enabled with capping off, so every period publishes the ceiling ratio");
@@ -457,7 +457,7 @@ class ind_seq_rules extends pwr_test_base;
     for (int unsigned k = 0; k < 24; k++) begin
       int unsigned d = $urandom_range(0, MaxDomains - 1);
       int unsigned pick = $urandom_range(0, 9);
-      // New PI request through the ceiling, new thermal limits, and one disturbance per period
+      // Draw one disturbance
       pwr_wr(RegRatioLimits, 32'h0000_0008 | ($urandom_range(8, 48) << 8));
       set_therm_ratio(d, $urandom_range(10, 40), $urandom_range(6, 14));
       for (int s = 0; s < int'(MaxCores); s++) env.therm[s].force_code = 1500;
@@ -472,7 +472,7 @@ class ind_seq_rules extends pwr_test_base;
       end else if (pick < 9) begin
         pwr_wr(RegVfGuard, $urandom_range(0, 12));
       end
-      // A deep droop on one domain early in the period, while raises of the last boundary may still run
+      // Droop one domain early
       begin
         int unsigned ds = $urandom_range(0, MaxDomains - 1);
         env.wait_cycles($urandom_range(0, 300));
@@ -481,13 +481,13 @@ class ind_seq_rules extends pwr_test_base;
         for (int k2 = 0; k2 < 4; k2++) env.det[4*ds+k2].force_count = 60;
         env.wait_cycles($urandom_range(500, 1500));
       end
-      // DVFS off for a while in some periods
+      // Disable DVFS briefly
       if (k % 5 == 4) begin
         set_ctrl(1'b0, 1'b0, 1'b0, 1'b1);
         env.wait_cycles($urandom_range(1, 1200));
         set_ctrl(1'b0, 1'b1, 1'b0, 1'b1);
       end
-      // A short handshake timeout in some periods
+      // Shorten the timeout
       if (k % 3 == 1) quiet_wr(RegHsTimeout, $urandom_range(0, 3) == 0 ? 0 : $urandom_range(20, 300));
       else if (k % 3 == 2) quiet_wr(RegHsTimeout, 3000);
       if (pick == 5) env.platform.set_prochot(1'b0, 300);
