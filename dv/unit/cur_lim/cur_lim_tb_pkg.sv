@@ -77,6 +77,8 @@ package cur_lim_tb_pkg;
     longint unsigned live_cur[ND];
     longint unsigned snap_cur[ND];
     longint unsigned acc[ND];
+    longint unsigned sock_base;
+    int sock_count;
     bit bucket_pend;
     int window_used;
     ev_t events[longint unsigned][$];
@@ -88,6 +90,8 @@ package cur_lim_tb_pkg;
     int n_rail_vzero;
     int n_sock_set;
     int n_sock_clr;
+    int n_sock_proj_set;
+    int n_sock_proj_hold;
     int n_cur_sat;
     int n_closes;
     int n_restart;
@@ -116,6 +120,8 @@ package cur_lim_tb_pkg;
       end
       foreach (total[c]) total[c] = 0;
       sock = 0;
+      sock_base = 0;
+      sock_count = 0;
       cycle = 0;
       bucket_pend = 0;
       bucket_val.delete();
@@ -213,8 +219,12 @@ package cur_lim_tb_pkg;
           live_cur[d] = c;
           sum = 0;
           foreach (live_cur[k]) sum += live_cur[k];
+          // Records of the window so far, this one included, at most one per core
+          if (sock_count < NC) sock_count++;
           se.kind = EvSockEval;
           se.cap = sum;
+          se.limit_pwr = sock_base;
+          se.value = sock_count;
           schedule(cycle + SockEvalDelay, se);
         end
         ev.kind = EvRail;
@@ -237,6 +247,10 @@ package cur_lim_tb_pkg;
       if (in.window) begin
         ev_t ev;
         foreach (snap_cur[d]) snap_cur[d] = live_cur[d];
+        // The window's socket current is the base of the next projection
+        sock_base = 0;
+        foreach (live_cur[d]) sock_base += live_cur[d];
+        sock_count = 0;
         ev.kind = EvWin;
         schedule(cycle + WinDelay, ev);
       end
@@ -248,14 +262,27 @@ package cur_lim_tb_pkg;
           ev_t ev = events[cycle][k];
           case (ev.kind)
             EvSockEval: begin
-              longint unsigned rel;
+              longint rel;
+              longint s;
+              longint b;
+              longint n;
+              bit proj_over;
+              bit proj_under;
               ev_t res;
               rel = (in.plat > in.hyst) ? in.plat - in.hyst : 0;
+              s = longint'(ev.cap);
+              b = longint'(ev.limit_pwr);
+              n = ev.value;
+              // Projection b + (s - b) * NC / n against the limit and the release limit
+              proj_over = (s - b) * NC > n * (in.plat - b);
+              proj_under = (s - b) * NC <= n * (rel - b);
               res.kind = EvSock;
-              res.set = (ev.cap > in.plat);
-              res.clr = !res.set && (ev.cap <= rel);
+              res.set = (s > in.plat) || proj_over;
+              res.clr = !res.set && (s <= rel) && proj_under;
               if (res.set) n_sock_set++;
               else if (res.clr) n_sock_clr++;
+              if (proj_over && s <= in.plat) n_sock_proj_set++;
+              if (!proj_under && !res.set && s <= rel) n_sock_proj_hold++;
               schedule(cycle + 1, res);
             end
             EvWin: begin
