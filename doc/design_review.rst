@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the architecture. They worked concrete
 cases through the plan and reported the faults they could show. Later
 readings of the design against the requirements added the R cases: R-1 to
-R-6 are cases worked through the RTL, and R-7 to R-11 are
+R-6 are cases worked through the RTL, and R-7 to R-12 are
 findings from reading the RTL and its known issues. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
@@ -264,17 +264,27 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        code one domain after another on a restoring divider, so the throttle
        landed about 198 cycles after the window ended and the socket current
        exceeded the platform limit in 28 pairs of consecutive windows in one
-       run.
+       run. With the sum formed in the rail pipeline, a window just over the
+       limit after a throttled one still crossed it only at one of its last
+       records, because the sum held the other domains' throttled currents
+       until they reported, and the cores had ramped up for part of the next
+       window by then (one pair in 30 over-limit windows in one run).
      - The rail pipeline forms each domain's current with one multiply by a
        constant reciprocal table. The sum of the latest domain currents is
        compared with the platform limit at every rail evaluation, so the
-       socket throttle lands in the same cycle as a rail throttle.
+       socket throttle lands in the same cycle as a rail throttle. The flag
+       also rises when the window's current projected from its records so
+       far, B + (S - B) 32 / max(n, 8), is above the limit, and it is
+       released only when the sum and the projection are both at or below
+       the release limit. The floor of eight records keeps one rail waking
+       at the start of a window from throttling every domain when the
+       platform limit is at its maximum.
      - ``slow_peak_current`` (socket current from the window powers over the
        domain voltages, never over the limit in two consecutive windows,
-       under random traffic and sustained load, seeds 1 to 4),
-       ``dv/unit/cur_lim``. Seed 2 still has one pair of consecutive socket
-       windows over the platform limit in 30 over-limit windows and is a
-       known failure
+       under random traffic and sustained load, seeds 1 to 8),
+       ``dv/unit/cur_lim`` (projection at and after the eighth record, a rail
+       waking at platform limit 65535, the rail check at the reset code 255,
+       three random seeds against the unit model)
    * - R-9
      - Medium
      - With fewer than eight partitions built, a map entry naming a
@@ -308,3 +318,23 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        and the read path, each with its own assertions.
      - ``make lint elab``, ``kpc_reg_test``, ``kpc_smoke_test``,
        ``kpc_reset_test`` and the whole of ``make test-top``
+   * - R-12
+     - High
+     - Tenants A and B share a domain at 1 V with 8 W guaranteed each, a
+       sustained limit of 20 A and a CAP_MAX of 5 W. The sustained-limit
+       power that the allocator compares guarantees with was 0 until the
+       domain's first cap, computed after the first bucket, so the first
+       allocations after reset cut both guarantees to 1.25 W per core and
+       flagged the domain oversubscribed. Between two caps the power also
+       kept the voltage of the last cap while DVFS moved the rail.
+     - The current limiter converts the sustained limit to power at the
+       present voltage one domain per cycle, in index order from the first
+       cycle after reset. Every domain has its value 9 cycles after reset,
+       and a SUST_LIMIT write or a voltage change reaches the allocator
+       within 9 cycles. The cap keeps its once-per-bucket schedule.
+     - ``ind_alloc_first_period`` (seeds 1 and 2), the sustained-limit bench
+       of ``dv/unit/alloc`` (the case as written, strobed 8 cycles after
+       reset, then the voltage halved and the limit doubled 8 cycles before a
+       strobe), the limit-power case and per-cycle model check of
+       ``dv/unit/cur_lim``, assertion ``a_limit_power_steady``,
+       ``slow_sustained``, ``slow_sust_tenant``, ``pwr_alloc_domain_cap``
