@@ -22,7 +22,7 @@ VERILATOR_SIM_FLAGS += -F $(COV_F)
 endif
 export COVERAGE
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr gate gate-smoke formal mutants test test-header test-unit test-ref test-top test-models tb coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr gate gate-smoke gate-throttle formal mutants test test-header test-unit test-ref test-top test-models tb coverage coverage-report clean
 
 all: lint test elab
 
@@ -112,7 +112,7 @@ PNR_JOBS  ?= 4
 pnr:
 	NUM_CORES=$(PNR_CORES) KPC_PNR_JOBS=$(PNR_JOBS) bash syn/pnr.sh $(BUILD)/pnr
 
-## gate, gate-smoke: the synthesized netlist of the reduced top in Icarus
+## gate, gate-smoke, gate-throttle: the synthesized netlist of the reduced top in Icarus
 GATE_SYNTH   := $(BUILD)/gate_synth
 GATE_NETLIST ?= $(GATE_SYNTH)/kpc_top_pnr.v
 
@@ -124,6 +124,9 @@ gate: $(GATE_NETLIST)
 
 gate-smoke: $(GATE_NETLIST)
 	bash dv/gate/run.sh $(GATE_NETLIST) $(BUILD)/gate smoke
+
+gate-throttle: $(GATE_NETLIST)
+	bash dv/gate/run.sh $(GATE_NETLIST) $(BUILD)/gate throttle
 
 clean:
 	rm -rf $(BUILD)

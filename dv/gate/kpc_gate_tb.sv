@@ -65,6 +65,7 @@ module kpc_gate_tb;
   localparam logic [31:0] IdValue = 32'h4B50_4301;
   localparam logic [3:0] RequesterMgmt = 4'd8;
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [31:0] ModeThrottle = 32'h0000_0110;  // throttle action, one partition
 
   // Test settings
   localparam int BaselineEntries = 16;
@@ -75,6 +76,8 @@ module kpc_gate_tb;
   localparam int Hyst = 3;
   localparam logic [31:0] DroopThrValue = {8'(Hyst), 8'(ThrLevel3), 8'(ThrLevel2), 8'(ThrLevel1)};
   localparam logic [31:0] DroopDispValue = 32'h0000_37BF;
+  // A level 0 limit of 14 shows on every dispatch port when the throttle action starts
+  localparam logic [31:0] DroopDispMarker = 32'h0000_37BE;
   localparam int PropCeilReset = 1;
   localparam int DispFull = 15;
   localparam int DroopCount = 20;  // below Baseline + ThrLevel3
@@ -84,7 +87,21 @@ module kpc_gate_tb;
   localparam int ResetCycles = 10;
   localparam int SettleCycles = 200;
   localparam int TimeoutCycles = 100;
+  localparam int DroopHoldCycles = 100;
   parameter int ProgressCycles = 1000;
+
+  // Edges after rst_ni rises to that limit: two synchronizer edges, the period strobe in
+  // cycle 39,999, two cycles to the droop unit's action register and one to the dispatch port
+  localparam int SyncEdges = 2;
+  localparam int FirstPeriodStrobe = 39_999;
+  localparam int ActionLatency = 2;
+  localparam int MarkerEdge = SyncEdges + FirstPeriodStrobe + ActionLatency + 1;
+  localparam int MarkerSlack = 20;
+
+  // Cycle watchdogs per mode
+  localparam int WatchdogReset = 1_000;
+  localparam int WatchdogSmoke = 5_000;
+  localparam int WatchdogThrottle = MarkerEdge + 5_000;
 
   logic                             clk;
   logic                             rst_n;
@@ -129,6 +146,7 @@ module kpc_gate_tb;
   int x_cycles;
   bit checking_x;
   bit smoke;
+  bit throttle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -310,25 +328,26 @@ module kpc_gate_tb;
     end
   endfunction
 
-  // Droop step on core 0 after programming the thresholds
+  // Program the droop path of domain 0
+  task automatic program_droop_path(logic [31:0] droop_disp);
+    $display("gate: programming the droop path of domain 0");
+    axi_write(RegIdleThr, 32'd0);
+    axi_write(RegRampInterval, 32'd0);
+    axi_write(RegStaggerInterval, 32'd0);
+    axi_write(RegDroopDisp, droop_disp);
+    axi_write(RegDomBase + DomDroopThr, DroopThrValue);
+    for (int i = 0; i < BaselineEntries; i++) axi_write(RegBaseline + 16'(4 * i), Baseline);
+    axi_write(RegCtrl, 32'h0000_0001);
+    check_read(RegDomBase + DomDroopThr, DroopThrValue);
+    check_read(RegDroopDisp, droop_disp);
+  endtask
+
+  // Droop step on core 0 in the stretch action
   task automatic run_droop_step();
     int stretch_edge = -1;
     int dispatch_edge = -1;
     int release_limit;
 
-    $display("gate: programming the droop path of domain 0");
-    axi_write(RegIdleThr, 32'd0);
-    axi_write(RegRampInterval, 32'd0);
-    axi_write(RegStaggerInterval, 32'd0);
-    axi_write(RegDroopDisp, DroopDispValue);
-    axi_write(RegDomBase + DomDroopThr, DroopThrValue);
-    for (int i = 0; i < BaselineEntries; i++) axi_write(RegBaseline + 16'(4 * i), Baseline);
-    axi_write(RegCtrl, 32'h0000_0001);
-    check_read(RegDomBase + DomDroopThr, DroopThrValue);
-    check_read(RegDroopDisp, DroopDispValue);
-
-    // Keep the reset action, stretch, because a new action waits for the first
-    // period boundary at cycle 39,999, hours away at this simulation speed
     repeat (20) @(negedge clk);
     check_quiet(-1, "before the droop");
 
@@ -391,9 +410,226 @@ module kpc_gate_tb;
     if (irq !== 1'b0) fail("interrupt raised with every interrupt disabled");
   endtask
 
+  // Dispatch limit of a level in a DROOP_DISP value
+  function automatic logic [3:0] disp_level(logic [31:0] droop_disp, int level);
+    return droop_disp[4*level+:4];
+  endfunction
+
+  // Every core at stretch 0 and the given dispatch limit
+  function automatic bit all_at(logic [3:0] dispatch);
+    for (int c = 0; c < NumCores; c++) begin
+      if (stretch_of(c) !== 2'd0 || dispatch_of(c) !== dispatch) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void report_cores(string when);
+    for (int c = 0; c < NumCores; c++) begin
+      $display("gate:   %s: core %0d stretch %0d dispatch %0d", when, c, stretch_of(c),
+               dispatch_of(c));
+    end
+  endfunction
+
+  // Wait for the throttle action and its level 0 limit at the first period boundary
+  task automatic wait_boundary();
+    int change_edge = -1;
+    logic [3:0] marker = disp_level(DroopDispMarker, 0);
+
+    $display("gate: waiting for the first period boundary, level 0 limit %0d expected at edge %0d",
+             marker, MarkerEdge);
+    while (cycle < MarkerEdge + MarkerSlack) begin
+      @(posedge clk);
+      #0.1;
+      if (change_edge < 0 && !all_at(4'(DispFull))) begin
+        change_edge = cycle;
+        if (!all_at(marker)) begin
+          fail($sformatf(
+               "outputs left stretch 0 and dispatch %0d in cycle %0d, not to %0d",
+               DispFull,
+               cycle,
+               marker
+               ));
+          report_cores("at the change");
+        end
+      end
+    end
+    $display("gate: level 0 limit %0d first seen at edge %0d", marker, change_edge);
+    if (change_edge != MarkerEdge) begin
+      fail($sformatf("throttle action seen at edge %0d, expected %0d", change_edge, MarkerEdge));
+    end
+    if (!all_at(marker)) begin
+      fail($sformatf("cores not at stretch 0 and dispatch %0d after the boundary", marker));
+      report_cores("after the boundary");
+    end
+  endtask
+
+  // Droop step on core 0 in the throttle action, then its paced release
+  task automatic run_throttle_step(logic [31:0] droop_disp);
+    int rise_edge[NumCores];
+    int step_edge[NumCores][3];
+    logic [3:0] level_disp[4];
+    logic [3:0] expected[NumCores];
+    int steps[NumCores];
+    int expected_steps[NumCores];
+    int hold_errors = 0;
+    int release_edges;
+
+    for (int l = 0; l < 4; l++) level_disp[l] = disp_level(droop_disp, l);
+    for (int c = 0; c < NumCores; c++) begin
+      rise_edge[c] = -1;
+      steps[c] = 0;
+    end
+
+    // Core 0 goes to level 3, its domain to the propagation ceiling
+    expected[0] = level_disp[3];
+    expected_steps[0] = 3;
+    for (int c = 1; c < NumCores; c++) begin
+      expected[c] = c < CoresPerDomain ? level_disp[PropCeilReset] : level_disp[0];
+      expected_steps[c] = c < CoresPerDomain ? PropCeilReset : 0;
+    end
+
+    @(negedge clk);
+    $display("gate: throttle droop step on core 0 in cycle %0d, count %0d", cycle, DroopCount);
+    set_count(0, DroopCount);
+    for (int edge_count = 1; edge_count <= DispatchBound + 2; edge_count++) begin
+      @(posedge clk);
+      #0.1;
+      for (int c = 0; c < NumCores; c++) begin
+        if (stretch_of(c) !== 2'd0) begin
+          fail($sformatf("core %0d stretch %0d in the throttle action", c, stretch_of(c)));
+        end
+        if (rise_edge[c] < 0 && dispatch_of(c) === expected[c]) begin
+          rise_edge[c] = edge_count;
+        end else if (rise_edge[c] < 0 && dispatch_of(c) !== level_disp[0]) begin
+          fail($sformatf(
+               "core %0d dispatch %0d at edge %0d, expected %0d or %0d",
+               c,
+               dispatch_of(
+                   c
+               ),
+               edge_count,
+               level_disp[0],
+               expected[c]
+               ));
+        end
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      $display("gate: core %0d dispatch %0d after %0d edges", c, dispatch_of(c), rise_edge[c]);
+      if (rise_edge[c] < 0 || rise_edge[c] > DispatchBound || dispatch_of(c) !== expected[c]) begin
+        fail($sformatf(
+             "core %0d dispatch %0d, expected %0d within %0d edges",
+             c,
+             dispatch_of(
+                 c
+             ),
+             expected[c],
+             DispatchBound
+             ));
+      end
+    end
+
+    // Limits hold while the droop lasts
+    for (int n = 0; n < DroopHoldCycles; n++) begin
+      @(posedge clk);
+      #0.1;
+      for (int c = 0; c < NumCores; c++) begin
+        if (stretch_of(c) !== 2'd0 || dispatch_of(c) !== expected[c]) hold_errors++;
+      end
+    end
+    if (hold_errors != 0) begin
+      fail($sformatf("%0d core cycles off their throttle limit during a steady droop", hold_errors
+           ));
+    end
+    $display("gate: limits held for %0d cycles of droop", DroopHoldCycles);
+
+    // Release one level per hold time, the first step H - 1 edges after the rise edge
+    @(negedge clk);
+    set_count(0, TapCount);
+    $display("gate: droop ends in cycle %0d", cycle);
+    release_edges = 3 * HoldTimeReset + 2 * DispatchBound;
+    for (int edge_count = 1; edge_count <= release_edges; edge_count++) begin
+      @(posedge clk);
+      #0.1;
+      for (int c = 0; c < NumCores; c++) begin
+        if (stretch_of(c) !== 2'd0) begin
+          fail($sformatf("core %0d stretch %0d in the throttle release", c, stretch_of(c)));
+        end
+        if (dispatch_of(c) !== expected[c]) begin
+          if (steps[c] < expected_steps[c] && dispatch_of(
+                  c
+              ) === level_disp[expected_steps[c]-steps[c]-1]) begin
+            step_edge[c][steps[c]] = edge_count;
+            steps[c]++;
+            expected[c] = dispatch_of(c);
+          end else begin
+            fail($sformatf(
+                 "core %0d dispatch %0d at release edge %0d, expected %0d",
+                 c,
+                 dispatch_of(
+                     c
+                 ),
+                 edge_count,
+                 expected[c]
+                 ));
+            expected[c] = dispatch_of(c);
+          end
+        end
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      if (steps[c] != expected_steps[c]) begin
+        fail($sformatf(
+             "core %0d took %0d release steps, expected %0d", c, steps[c], expected_steps[c]));
+      end
+      for (int s = 0; s < steps[c]; s++) begin
+        $display("gate: core %0d release step %0d to dispatch %0d at edge %0d (expected %0d)", c,
+                 s + 1, level_disp[expected_steps[c]-s-1], step_edge[c][s],
+                 rise_edge[c] + (s + 1) * HoldTimeReset - 1);
+        if (step_edge[c][s] != rise_edge[c] + (s + 1) * HoldTimeReset - 1) begin
+          fail($sformatf(
+               "core %0d release step %0d at edge %0d, expected %0d",
+               c,
+               s + 1,
+               step_edge[c][s],
+               rise_edge[c] + (s + 1) * HoldTimeReset - 1
+               ));
+        end
+      end
+    end
+    if (!all_at(level_disp[0])) begin
+      fail($sformatf("cores not back at dispatch %0d after the release", level_disp[0]));
+      report_cores("after the release");
+    end
+    if (irq !== 1'b0) fail("interrupt raised with every interrupt disabled");
+  endtask
+
+  function automatic void finish_run(string mode);
+    if (x_cycles != 0)
+      fail($sformatf("control outputs unknown in %0d cycles after reset", x_cycles));
+    $display("gate: %0d cycles after reset, %0d with an unknown control output", cycle, x_cycles);
+    if (errors == 0) $display("gate: PASSED (%s)", mode);
+    else $display("gate: FAILED with %0d errors", errors);
+    $finish;
+  endfunction
+
+  // Stop a run that overstays its mode's cycle budget
+  int watchdog_cycles;
+  string mode_name;
+
+  always @(posedge clk) begin
+    if (checking_x && cycle >= watchdog_cycles) begin
+      fail($sformatf("watchdog, %0d cycles after reset", cycle));
+      finish_run(mode_name);
+    end
+  end
+
   initial begin
     logic [31:0] id;
     smoke = $test$plusargs("smoke");
+    throttle = $test$plusargs("throttle");
+    mode_name = throttle ? "throttle action" : smoke ? "smoke test" : "reset from X";
+    watchdog_cycles = throttle ? WatchdogThrottle : smoke ? WatchdogSmoke : WatchdogReset;
     errors = 0;
     x_cycles = 0;
     checking_x = 0;
@@ -417,23 +653,28 @@ module kpc_gate_tb;
     cycle = 0;
     $display("gate: reset released, checking control outputs every cycle");
 
-    if (smoke) begin
+    if (smoke || throttle) begin
       $display("gate: reading the identification register");
       axi_read(RegId, id);
       if (id !== IdValue) fail($sformatf("ID 0x%08h, expected 0x%08h", id, IdValue));
       else $display("gate: ID 0x%08h as expected", id);
+    end
+    if (smoke) begin
+      program_droop_path(DroopDispValue);
       run_droop_step();
+    end else if (throttle) begin
+      // A new action waits in the pending copy, so the first step still stretches
+      program_droop_path(DroopDispMarker);
+      axi_write(RegMode, ModeThrottle);
+      check_read(RegMode, ModeThrottle);
+      run_droop_step();
+      wait_boundary();
+      run_throttle_step(DroopDispMarker);
     end else begin
       repeat (SettleCycles) @(posedge clk);
     end
     @(negedge clk);
-
-    if (x_cycles != 0)
-      fail($sformatf("control outputs unknown in %0d cycles after reset", x_cycles));
-    $display("gate: %0d cycles after reset, %0d with an unknown control output", cycle, x_cycles);
-    if (errors == 0) $display("gate: PASSED (%s)", smoke ? "smoke test" : "reset from X");
-    else $display("gate: FAILED with %0d errors", errors);
-    $finish;
+    finish_run(mode_name);
   end
 
 endmodule

@@ -8,6 +8,7 @@ mode=$3
 root=$(cd "$(dirname "$0")/../.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+time_limit=${GATE_TIMEOUT:-4h}
 
 if [ ! -s "$netlist" ]; then
   echo "gate: FAILED, no netlist at $netlist"
@@ -16,6 +17,7 @@ fi
 case $mode in
   reset) plusargs=() ;;
   smoke) plusargs=(+smoke) ;;
+  throttle) plusargs=(+throttle) ;;
   *)
     echo "gate: FAILED, unknown mode $mode"
     exit 1
@@ -34,13 +36,19 @@ iverilog -g2012 -o "$out/sim_$mode" -s kpc_gate_tb \
   exit 1
 }
 
-# Run and require the testbench's own verdict
-echo "gate: running ($mode), log in $out/sim_$mode.log"
+# Run under a wall-clock limit and require the testbench's own verdict
+echo "gate: running ($mode), log in $out/sim_$mode.log, limit $time_limit"
 start=$(date +%s)
 set +e
-stdbuf -oL vvp -n "$out/sim_$mode" "${plusargs[@]}" 2>&1 | tee "$out/sim_$mode.log" | grep --line-buffered '^gate:'
+timeout "$time_limit" stdbuf -oL vvp -n "$out/sim_$mode" "${plusargs[@]}" 2>&1 |
+  tee "$out/sim_$mode.log" | grep --line-buffered '^gate:'
+status=${PIPESTATUS[0]}
 set -e
 echo "gate: simulation took $(($(date +%s) - start)) s"
+if [ "$status" -eq 124 ]; then
+  echo "gate: FAILED, the simulation ran past $time_limit"
+  exit 1
+fi
 if ! grep -q '^gate: PASSED' "$out/sim_$mode.log" || grep -q '^gate: ERROR' "$out/sim_$mode.log"; then
   echo "gate: FAILED"
   exit 1
