@@ -7,6 +7,8 @@ out=$3
 jobs=${TEST_JOBS:-$(nproc)}
 known=${KNOWN_FAILURES:-dv/tests/known_failures.txt}
 mkdir -p "$out"
+# shellcheck source=dv/scripts/runner_lib.sh
+source "$(dirname "$0")/runner_lib.sh"
 
 if [ ! -x "$bin" ]; then
   echo "run_top_tests: FAILED, no testbench binary at $bin"
@@ -19,7 +21,7 @@ run_one() {
   local log="$out/${name}_${seed}.log"
   local cov="$out/${name}_${seed}.cov.dat"
   args=${args//@OUT@/$out}
-  local start rc secs verdict
+  local start rc secs cpu verdict
   start=$(date +%s)
   # Drop the coverage of an earlier run, a coverage build writes it anew
   rm -f "$cov"
@@ -27,13 +29,12 @@ run_one() {
   "$bin" +TEST="$name" +SEED="$seed" +verilator+coverage+file+"$cov" $args > "$log" 2>&1
   rc=$?
   secs=$(($(date +%s) - start))
-  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-    verdict=pass
-  else
-    verdict=fail
-  fi
-  echo "$verdict $rc $secs" > "$out/${name}_${seed}.result"
-  echo "test: $name seed $seed: $verdict ($secs s)"
+  cpu_seconds "$out/${name}_${seed}.times"
+  cpu=$REPLY
+  verdict=fail
+  test_passed $rc "$log" && verdict=pass
+  echo "$verdict $rc $secs $cpu" > "$out/${name}_${seed}.result"
+  echo "test: $name seed $seed: $verdict ($secs s, $cpu s CPU)"
 }
 export -f run_one
 export bin out
@@ -51,12 +52,15 @@ pass=0
 fail=0
 xfail=0
 xpass=0
+cpu_total=0
 failed=()
 while read -r name seed _; do
   res="$out/${name}_${seed}.result"
   log="$out/${name}_${seed}.log"
   verdict=fail
-  [ -f "$res" ] && read -r verdict _ _ < "$res"
+  cpu=0
+  [ -f "$res" ] && read -r verdict _ _ cpu < "$res"
+  cpu_total=$(awk -v a="$cpu_total" -v b="${cpu:-0}" 'BEGIN { printf "%.1f", a + b }')
   expected_fail=0
   if [ -f "$known" ] && grep -qE "^${name}(/${seed})?([[:space:]]|$)" "$known"; then
     expected_fail=1
@@ -77,7 +81,7 @@ while read -r name seed _; do
   fi
 done < <(grep -vE '^[[:space:]]*(#|$)' "$list")
 
-echo "top-level tests: $pass passed, $fail failed, $xfail known failures, $xpass unexpected passes"
+echo "top-level tests: $pass passed, $fail failed, $xfail known failures, $xpass unexpected passes, $cpu_total s CPU"
 if [ $((pass + fail + xfail + xpass)) -eq 0 ]; then
   echo "run_top_tests: FAILED, no test ran"
   exit 1

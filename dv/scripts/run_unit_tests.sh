@@ -2,9 +2,17 @@
 # Build and run every unit testbench (dv/unit/<unit>/run.sh <build dir>), several at a time
 set -uo pipefail
 out=$1
-jobs=${UNIT_JOBS:-4}
+cpus=$(nproc)
+jobs=${UNIT_JOBS:-$cpus}
 known=${KNOWN_FAILURES:-dv/tests/known_failures.txt}
 mkdir -p "$out"
+# shellcheck source=dv/scripts/runner_lib.sh
+source "$(dirname "$0")/runner_lib.sh"
+
+# Share the cores between the testbenches that build at once, two compilers each at least
+build_jobs=${UNIT_BUILD_JOBS:-$(((cpus + jobs - 1) / jobs))}
+[ "$build_jobs" -ge 2 ] || build_jobs=2
+export UNIT_BUILD_JOBS=$build_jobs
 
 # Run one unit testbench and leave its verdict in a .result file
 run_unit() {
@@ -12,19 +20,18 @@ run_unit() {
   local unit
   unit=$(basename "$(dirname "$script")")
   local log="$out/$unit.log"
-  local start rc verdict
+  local start rc cpu verdict
   start=$(date +%s)
   # Drop the coverage of an earlier run, every run writes its own
   rm -f "$out/$unit"/*.cov.dat
   bash "$script" "$out/$unit" > "$log" 2>&1
   rc=$?
-  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-    verdict=pass
-  else
-    verdict=fail
-  fi
-  echo "$verdict $rc" > "$out/$unit.result"
-  echo "unit test: $unit: $verdict ($(($(date +%s) - start)) s)"
+  cpu_seconds "$out/$unit.times"
+  cpu=$REPLY
+  verdict=fail
+  test_passed $rc "$log" && verdict=pass
+  echo "$verdict $rc $cpu" > "$out/$unit.result"
+  echo "unit test: $unit: $verdict ($(($(date +%s) - start)) s, $cpu s CPU)"
 }
 export -f run_unit
 export out

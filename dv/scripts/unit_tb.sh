@@ -8,6 +8,8 @@ out=$2
 seeds=$3
 shift 3
 mkdir -p "$out"
+# shellcheck source=dv/scripts/runner_lib.sh
+source "$(dirname "$0")/runner_lib.sh"
 
 # Add line, branch and user coverage unless COVERAGE=0
 cov_flags=()
@@ -16,7 +18,7 @@ if [ "${COVERAGE:-1}" != 0 ]; then
 fi
 
 echo "build: tb_$name in $out"
-verilator -f "$(dirname "$0")/verilator_sim.f" "${cov_flags[@]}" -j 4 \
+verilator -f "$(dirname "$0")/verilator_sim.f" "${cov_flags[@]}" -j "${UNIT_BUILD_JOBS:-$(nproc)}" \
   -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
   "$@" > "$out/build.log" 2>&1 ||
   {
@@ -33,9 +35,9 @@ for seed in $seeds; do
   log="$out/seed_$seed.log"
   rm -f "$out/seed_$seed.cov.dat"
   "$out/Vtb_$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$out/seed_$seed.cov.dat" > "$log" 2>&1 || status=1
+    +verilator+coverage+file+"$out/seed_$seed.cov.dat" > "$log" 2>&1
+  test_passed $? "$log" || status=1
   grep -v "^- " "$log" | tail -n 3 | sed 's/^/  /'
-  grep -q "TEST PASSED" "$log" || status=1
 done
 
 if [ $status -eq 0 ]; then
