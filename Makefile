@@ -2,7 +2,7 @@
 
 SHELL      := /bin/bash
 BUILD      ?= build
-JOBS       ?= 4
+JOBS       ?= $(shell nproc)
 TOP        := kpc_top
 RTL_F      := rtl/kpc.f
 LINT_VLT   := rtl/kpc_lint.vlt
@@ -10,11 +10,14 @@ TB_F       := dv/tb/kpc_tb.f
 REF_F      := dv/ref/kpc_ref.f
 TB_OBJ     := $(BUILD)/tb
 TB_BIN     := $(TB_OBJ)/Vkpc_tb
+PLAIN_OBJ  := $(BUILD)/tb_plain
+PLAIN_BIN  := $(PLAIN_OBJ)/Vkpc_tb
 PYTHON     ?= python3
 COVERAGE   ?= 1
 COV_F      := dv/scripts/verilator_cov.f
 
 VERILATOR_SIM_FLAGS := -f dv/scripts/verilator_sim.f -j $(JOBS)
+VERILATOR_TB_FLAGS  := -f $(RTL_F) -f $(REF_F) -f $(TB_F) --top-module kpc_tb
 
 # Line, branch and user coverage in the simulation builds (COVERAGE=0 builds without)
 ifeq ($(COVERAGE),1)
@@ -22,7 +25,7 @@ VERILATOR_SIM_FLAGS += -F $(COV_F)
 endif
 export COVERAGE
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr gate gate-smoke formal mutants test test-header test-unit test-ref test-top test-models tb coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr gate gate-smoke formal mutants test test-header test-unit test-ref test-top test-models tb tb-plain coverage coverage-report clean
 
 all: lint test elab
 
@@ -69,19 +72,28 @@ test-ref:
 		--top-module kpc_ref_selftest -Mdir $(BUILD)/ref_selftest -o selftest
 	$(BUILD)/ref_selftest/selftest
 
+TB_DEPS := $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) \
+	$(TB_F) $(REF_F) dv/scripts/verilator_sim.f
+
 tb: $(TB_BIN)
 
-$(TB_BIN): $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) $(TB_F) $(REF_F) dv/scripts/verilator_sim.f $(COV_F) dv/coverage/tb_off.vlt
+$(TB_BIN): $(TB_DEPS) $(COV_F) dv/coverage/tb_off.vlt
 	@mkdir -p $(TB_OBJ)
-	verilator $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(REF_F) -f $(TB_F) --top-module kpc_tb -Mdir $(TB_OBJ) -o Vkpc_tb
+	verilator $(VERILATOR_SIM_FLAGS) $(VERILATOR_TB_FLAGS) -Mdir $(TB_OBJ) -o Vkpc_tb
+
+## tb-plain: the top-level testbench without coverage, for the mutant builds
+tb-plain: $(PLAIN_BIN)
+
+$(PLAIN_BIN): $(TB_DEPS)
+	@mkdir -p $(PLAIN_OBJ)
+	verilator -f dv/scripts/verilator_sim.f -j $(JOBS) $(VERILATOR_TB_FLAGS) -Mdir $(PLAIN_OBJ) -o Vkpc_tb
 
 test-top: $(TB_BIN)
 	bash dv/scripts/run_top_tests.sh $(TB_BIN) dv/tests/top_tests.txt $(BUILD)/top
 
 ## test-models: NumPy estimation and SciPy loop checks on the traces of test-top
 test-models:
-	$(PYTHON) dv/scripts/est_numpy.py $(BUILD)/top/pwr_est_trace_1.txt
-	$(PYTHON) dv/scripts/pi_scipy.py $(BUILD)/top/pwr_pi_scipy_1.txt
+	PYTHON=$(PYTHON) bash dv/scripts/model_check.sh --list dv/tests/top_tests.txt $(BUILD)/top
 
 ## coverage: merge the coverage of the unit and top-level runs, rerunning only stale ones, and report
 coverage: $(TB_BIN)

@@ -1,15 +1,12 @@
 #!/usr/bin/env bash
 # Mutant run
-#
-# Applies each row of the mutant table to its own copy of the tree, builds the
-# row's catching test and runs it. A failing test or the cycle watchdog is a
-# kill. A build error, a changed line or a wall-clock time-out is not.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "${1:-$root/build/mutants}")
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-$root/dv/mutants/waivers.txt}
-jobs=${MUTANT_JOBS:-2}
+cpus=$(nproc)
+jobs=${MUTANT_JOBS:-$cpus}
 limit=${MUTANT_TIMEOUT:-900}
 only=${MUTANTS:-}
 mkdir -p "$out"
@@ -17,7 +14,14 @@ export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
 if command -v ccache > /dev/null 2>&1; then
   export OBJCACHE=ccache
 fi
-export root out limit
+# shellcheck source=dv/scripts/runner_lib.sh
+source "$root/dv/scripts/runner_lib.sh"
+
+# Share the cores between the rows that build at once, two compilers a row at least
+build_jobs=${MUTANT_BUILD_JOBS:-$(((cpus + jobs - 1) / jobs))}
+[ "$build_jobs" -ge 2 ] || build_jobs=2
+export UNIT_BUILD_JOBS=$build_jobs COVERAGE=0
+export root out limit build_jobs
 
 # Copy the tree a test needs, outside the repository's own build folder
 copy_tree() {
@@ -29,37 +33,46 @@ copy_tree() {
 export -f copy_tree
 
 # Build and run one catching test in a tree; the exit code is the verdict
+# A failing test or the cycle watchdog kills a mutant. A build error or a
+# wall-clock time-out does not. Every build leaves coverage out.
 run_test() {
   local tree=$1 spec=$2 log=$3
-  local kind name seed args
+  local kind name seed args rc trace arg
   read -r kind name seed args <<< "${spec//:/ }"
   case $kind in
     unit)
       (cd "$tree" && SEEDS="${seed:-1}" timeout "$limit" bash "dv/unit/$name/run.sh" "$tree/build/unit/$name") > "$log" 2>&1
-      local rc=$?
+      rc=$?
       [ $rc -eq 124 ] && return 124
-      grep -q "build: " "$log" && grep -q "^%Error" "$tree/build/unit/$name/build.log" 2>/dev/null && return 125
-      [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && return 0
+      # A unit testbench may build at several sizes, each with its own log
+      if grep -qs "^%Error" $(find "$tree/build/unit/$name" -name build.log 2> /dev/null) /dev/null; then
+        return 125
+      fi
+      test_passed $rc "$log" && return 0
       return 1
       ;;
     top | model)
-      (cd "$tree" && make --no-print-directory tb BUILD="$tree/build" JOBS=2) > "$log.build" 2>&1 || return 125
+      (cd "$tree" && make --no-print-directory tb-plain BUILD="$tree/build" JOBS="$build_jobs") > "$log.build" 2>&1 || return 125
       args=${args//@OUT@/$tree/build}
       # shellcheck disable=SC2086
-      (cd "$tree" && timeout "$limit" "$tree/build/tb/Vkpc_tb" +TEST="$name" +SEED="$seed" $args) > "$log" 2>&1
-      local rc=$?
+      (cd "$tree" && timeout "$limit" "$tree/build/tb_plain/Vkpc_tb" +TEST="$name" +SEED="$seed" $args) > "$log" 2>&1
+      rc=$?
       [ $rc -eq 124 ] && return 124
-      [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log" || return 1
+      test_passed $rc "$log" || return 1
       [ "$kind" = top ] && return 0
 
       # Check the test's trace against its model
-      local checker
-      case $name in
-        pwr_est_trace) checker=est_numpy.py ;;
-        pwr_pi_scipy) checker=pi_scipy.py ;;
-        *) echo "mutants: no model check for $name" >> "$log"; return 126 ;;
-      esac
-      python3 "$tree/dv/scripts/$checker" "$tree/build/${name}_${seed}.txt" >> "$log" 2>&1 || return 1
+      trace=
+      for arg in $args; do
+        case $arg in
+          +TRACE=*) trace=${arg#+TRACE=} ;;
+        esac
+      done
+      [ -n "$trace" ] || {
+        echo "mutants: $name writes no +TRACE file" >> "$log"
+        return 126
+      }
+      bash "$tree/dv/scripts/model_check.sh" "$name" "$trace" >> "$log" 2>&1 || return 1
       return 0
       ;;
     *)
@@ -70,10 +83,17 @@ run_test() {
 }
 export -f run_test
 
-# Apply one row to a fresh copy and run its test
+# Split the catching-test column, tests separated by semicolons, one per line
+specs_of() {
+  tr ';' '\n' <<< "$1" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//' | grep -v '^$'
+}
+export -f specs_of
+
+# Apply one row to a fresh copy and run its tests
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 spec=$6
-  local tree=$out/$id verdict at text
+  local tree=$out/$id verdict at text start
+  start=$(date +%s)
   copy_tree "$tree"
   text=$(sed -n "${line}p" "$tree/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   at=$line
@@ -89,14 +109,25 @@ run_row() {
   fi
   NEW="$new" awk -v at="$at" 'NR == at {match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]} {print}' \
     "$tree/$file" > "$tree/$file.mut" && mv "$tree/$file.mut" "$tree/$file"
-  run_test "$tree" "$spec" "$out/$id.log"
-  case $? in
-    0) verdict=SURVIVED ;;
-    1) verdict=KILLED ;;
-    124) verdict=TIMEOUT ;;
-    125) verdict=BUILD_ERROR ;;
-    *) verdict=ERROR ;;
-  esac
+
+  # Run the catching tests in table order and stop at the first kill
+  local test=0 one
+  verdict=SURVIVED
+  while read -r one; do
+    test=$((test + 1))
+    run_test "$tree" "$one" "$out/$id.$test.log" < /dev/null
+    case $? in
+      0) continue ;;
+      1) verdict=KILLED ;;
+      124)
+        verdict=TIMEOUT
+        continue
+        ;;
+      125) verdict=BUILD_ERROR ;;
+      *) verdict=ERROR ;;
+    esac
+    break
+  done < <(specs_of "$spec")
 
   # Prove a survivor equivalent where the table has an equivalence script for it
   if [ "$verdict" = SURVIVED ] && [ -f "$root/dv/mutants/equiv/$id.eqy" ]; then
@@ -107,7 +138,8 @@ run_row() {
     fi
   fi
   echo "$verdict" > "$out/$id.result"
-  echo "mutant $id ($file:$at, $spec): $verdict"
+  cpu_seconds "$out/$id.times"
+  echo "mutant $id ($file:$at, $spec): $verdict ($(($(date +%s) - start)) s, $REPLY s CPU)"
   # Keep the tree of a mutant that was not killed, for a look
   [ "$verdict" = KILLED ] && rm -rf "$tree"
 }
@@ -122,10 +154,12 @@ rm -f "$out"/*.result
 
 # Run one catching test on the unchanged tree
 run_base() {
-  local spec=$1 tag
+  local spec=$1 tag start
+  start=$(date +%s)
   tag=$(echo "$spec" | cut -d' ' -f1 | tr -c 'A-Za-z0-9\n' '_')
-  if run_test "$out/base" "$spec" "$out/base_$tag.log"; then
-    echo "mutants: base $spec passes"
+  if run_test "$out/base" "$spec" "$out/base_$tag.log" < /dev/null; then
+    cpu_seconds "$out/base_$tag.times"
+    echo "mutants: base $spec passes ($(($(date +%s) - start)) s, $REPLY s CPU)"
   else
     echo "mutants: base $spec FAILED without a fault, log $out/base_$tag.log"
     touch "$out/base_failed"
@@ -137,20 +171,26 @@ export -f run_base
 echo "mutants: checking that each catching test passes without a fault"
 rm -f "$out/base_failed"
 copy_tree "$out/base"
-if echo "$rows" | cut -f9 | grep -qE '^(top|model):'; then
-  (cd "$out/base" && make --no-print-directory tb BUILD="$out/base/build" JOBS="$jobs") > "$out/base_build.log" 2>&1 ||
+specs=$(echo "$rows" | cut -f9 | while read -r spec; do specs_of "$spec"; done | sort -u)
+if grep -qE '^(top|model):' <<< "$specs"; then
+  start=$(date +%s)
+  (cd "$out/base" && make --no-print-directory tb-plain BUILD="$out/base/build" JOBS="$cpus") > "$out/base_build.log" 2>&1 ||
     { echo "mutants: FAILED, the testbench does not build without a fault, log $out/base_build.log"; exit 1; }
+  cpu_seconds "$out/base_build.times"
+  echo "mutants: testbench built without a fault ($(($(date +%s) - start)) s, $REPLY s CPU)"
 fi
-echo "$rows" | cut -f9 | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'run_base "$0"'
+tr '\n' '\0' <<< "$specs" | xargs -0 -n 1 -P "$jobs" bash -c 'run_base "$0"'
 if [ -f "$out/base_failed" ]; then
   echo "mutants: FAILED, a catching test fails without a fault"
   exit 1
 fi
 
-# Run the rows, several at a time
-echo "$rows" | while IFS=$'\t' read -r id _ file line _ _ old new spec; do
+# Run the rows, several at a time, the top-level rows first because their builds take longest
+awk -F'\t' '$9 ~ /^(top|model):/' <<< "$rows" > "$out/order.tsv"
+awk -F'\t' '$9 !~ /^(top|model):/' <<< "$rows" >> "$out/order.tsv"
+while IFS=$'\t' read -r id _ file line _ _ old new spec; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$spec"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$0" "$1" "$2" "$3" "$4" "$5"'
+done < "$out/order.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$0" "$1" "$2" "$3" "$4" "$5"'
 
 # Score the run
 killed=0
