@@ -7,7 +7,8 @@ recomputes a domain's power whenever an estimate record of one of its cores
 arrives, compares it with the domain's peak current limit at the domain
 voltage, and forms the domain's current with one multiply by a reciprocal.
 The socket check keeps the latest current of every domain and compares
-their sum with the platform current limit at every rail evaluation, in the
+their sum, and the window's socket current projected from the records seen
+so far, with the platform current limit at every rail evaluation, in the
 same cycle as the rail compare. Either check raises the domain's
 peak-throttle flag ``peak_thr_o[d]``, which
 ``kpc_ramp_lim``, ``kpc_pi``, ``kpc_dvfs_seq`` and ``kpc_telem`` use as a
@@ -17,7 +18,9 @@ The sustained limit sums each window's domain currents into 1 ms buckets,
 keeps the last 64 buckets of all eight domains in one single-port RAM, and
 once per bucket sets each domain's budget cap ``dom_cap_o[d]`` for the
 allocator from the headroom left in a moving window of 1 to 64 buckets,
-never above the sustained limit itself.
+never above the sustained limit itself. Beside the caps it gives the
+allocator each domain's sustained limit as power at the present voltage,
+refreshed every eight cycles from reset on.
 
 Every register of the unit is reset by the active-low asynchronous block
 reset, and the unit has no other reset. After reset every flag is 0, every
@@ -69,8 +72,9 @@ Ports
        the first cap is computed after reset.
    * - ``dom_sust_pwr_o[d]``
      - out
-     - Sustained current limit of domain ``d`` as power at the domain
-       voltage, 24 bits, 2^-10 W, rounded down. Updated with the cap. Reset 0.
+     - Sustained current limit of domain ``d`` as power at the present
+       domain voltage, 24 bits, 2^-10 W, rounded down. Refreshed every
+       ``Cfg.NumDomains`` cycles from reset on (see Limit power). Reset 0.
    * - ``dom_cur_o[d]``
      - out
      - Window current of domain ``d`` in the last window, 16 bits, 2^-6 A
@@ -157,6 +161,8 @@ The platform current limit also bounds the socket, the sum of the eight
 rail currents. The unit keeps the current ``C[d]`` of each domain's latest
 rail evaluation (0 after reset, and 0 while the domain has had no record).
 Every rail evaluation of a record in cycle 0 also evaluates the socket.
+Let ``s`` be the latest window-strobe cycle before cycle 0 (see below for
+the window currents).
 
 .. list-table::
    :header-rows: 1
@@ -167,23 +173,51 @@ Every rail evaluation of a record in cycle 0 also evaluates the socket.
    * - Socket current ``S``
      - ``C[0] + ... + C[7]`` with the ``C`` of this evaluation and of every
        earlier one (19 bits, never saturates)
+   * - Window base ``B``
+     - The socket current ``Sw`` of the window that ends at ``s``, and 0
+       if no window has ended since reset
+   * - Record count ``n``
+     - The number of records on ``est_i`` in cycles ``s+1`` to 0, this
+       record included, but at most 32 (the number of cores)
+   * - Projection ``E``
+     - ``B + (S - B) * 32 / n``, exact and signed
    * - Limit ``L``
      - ``plat_cur_limit_i`` in cycle 3
    * - Release limit ``M``
      - ``L - peak_hyst`` if ``L > peak_hyst``, otherwise 0 (``peak_hyst``
        read in cycle 3)
    * - Set
-     - ``S > L``
+     - ``S > L`` or ``E > L``
    * - Clear
-     - ``S <= M``
+     - ``S <= M`` and ``E <= M``
    * - Socket flag, in cycle 4
      - 1 if set, 0 if clear, otherwise unchanged
 
 The socket flag drives ``peak_thr_o`` of every domain. It changes only at
-evaluations, so a record that pushes the socket over its limit throttles
-every domain in cycle 4, the same cycle in which a rail that it pushes over
-its own limit is throttled. Evaluations of a domain with code 0 give
-``C = 0`` and still evaluate the socket.
+evaluations, so a record that pushes the socket or its projection over the
+limit throttles every domain in cycle 4, the same cycle in which a rail that
+it pushes over its own limit is throttled. Evaluations of a domain with code
+0 give ``C = 0`` and still evaluate the socket.
+
+The projection extends the change that the window's first ``n`` records
+made to all 32 records of the window. It is needed because the records of
+a window arrive one by one over up to 140 cycles after the core strobes,
+and ``S`` replaces one domain's current at a time. After a throttled
+window, ``S`` still holds the low currents of the domains that have not
+reported yet, so a window that ends just over the limit crosses it only at
+one of its last records. By then the cores have ramped back up for a good
+part of the next window, which can end over the limit as well. ``E`` crosses the limit as soon as the
+first records show the rise. The unit compares ``32 * (S - B)`` with
+``n * (L - B)`` and with ``n * (M - B)``, so no divider is needed.
+
+When ``n`` reaches 32, ``E`` equals ``S`` and the rule is the plain
+compare of ``S``. Because ``E`` only adds a reason to set and a condition
+to clear, every evaluation with ``S > L`` sets the flag and no evaluation
+with ``S > M`` clears it. The price is throttling that ``S`` alone would
+not cause. A single record moves ``E`` by 32 times its change of ``S``, so
+a rise in the first records of a window that the later records do not
+repeat throttles every domain until enough records have come in to bring
+``E`` down to ``M``.
 
 Let cycle ``s`` be a cycle in which ``tick_i.window`` is high. The window
 current ``Cw[d]`` of the window that ends at ``s`` is ``C[d]`` after every
@@ -270,8 +304,7 @@ computation of domain ``d`` starts in cycle ``a = c + 12 + 39*d`` and reads
        both
    * - ``sust_active_o[d]``
      - ``Q < L``
-   * - Visible on ``dom_cap_o[d]``, ``dom_sust_pwr_o[d]`` (``PL``) and
-       ``sust_active_o[d]``
+   * - Visible on ``dom_cap_o[d]`` and ``sust_active_o[d]``
      - from cycle ``a + 39 = s + 56 + 39*d``, held until the next bucket
 
 ``Q`` is the average current per window that the domain may draw in the
@@ -288,10 +321,9 @@ from the ring's headroom and is never stepped, so it cannot wind up or run
 past its clamps. ``sust_active_o`` is high when the newest ``w - 1`` buckets
 left less headroom than the limit, so that the next bucket is held below it.
 
-``dom_sust_pwr_o`` gives the allocator the power under which the sustained
-limit never clips a domain. ``PL`` is formed on the cap's multiplier while
-the divider runs, from the same ``L`` and ``v``, so it never lies below the
-cap. It is 0 after reset until the first cap of the domain is computed.
+``PL`` is formed on the cap's multiplier while the divider runs, from the
+same ``L`` and ``v`` as the allowance, so the cap never lies above the limit
+power of its own cycle ``a``.
 
 One restoring divider with a 32-bit dividend serves the caps (33 cycles per
 domain), so the last cap changes 324 cycles after the close. This schedule
@@ -302,6 +334,49 @@ so caps may skip buckets.
 
 After reset, and until its first cap is computed, ``dom_cap_o[d]`` follows
 ``dom_i[d].cap_max`` combinationally and ``sust_active_o[d]`` is 0.
+
+Limit power
+~~~~~~~~~~~
+
+``dom_sust_pwr_o[d]`` gives the allocator the power under which the
+sustained limit never clips domain ``d``, the sustained limit at the present
+voltage. It does not wait for a bucket. A two-stage pipeline beside the cap
+engine converts one domain per cycle, in index order and without a pause,
+starting with domain 0 in cycle 0, the first cycle after reset. Domain ``d``
+is therefore read in every cycle ``t`` with ``t mod ND = d``, where ``ND`` is
+``Cfg.NumDomains`` (8 at full size).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Value
+   * - Read in cycle ``t``
+     - ``L = dom_i[d].sust_limit`` and ``v = dom_state_i[d].vcode``
+   * - Limit power
+     - ``floor(L * v * 5242 / 65536)``, the same rounding as ``PL``
+   * - Visible on ``dom_sust_pwr_o[d]``
+     - from cycle ``t + 2`` to cycle ``t + ND + 1``
+   * - Before the first conversion
+     - 0, in cycles 0 to ``d + 1``
+
+Every domain carries its limit power from cycle ``ND + 1`` on, long before
+the first period strobe and therefore before the first allocation. A value
+seen in cycle ``t`` comes from the ``L`` and ``v`` of one cycle between
+``t - ND - 1`` and ``t - 2``, so it is exact whenever both have been steady
+over those cycles. A write of SUST_LIMIT or a new voltage code reaches
+``dom_sust_pwr_o`` within ``ND + 1`` cycles. The voltage code reads 255
+from reset until the sequencer's first voltage acknowledge, and the limit
+power follows it like any other code.
+
+The cap is not recomputed on such a change. It keeps the value of its last
+computation, clamped to the ``PL`` of its cycle ``a``, until the next bucket.
+After the voltage or the limit falls, the cap can therefore lie above
+``dom_sust_pwr_o`` for the rest of the bucket, and after a rise it lies
+further below it. The allocator keeps guarantees whole up to the larger of
+the two (see Budget allocation, Domain caps). The current drawn meanwhile
+enters the ring like any other and lowers the next allowances.
 
 The ring is a 64-word by 256-bit single-port RAM, one 32-bit bucket per
 domain in each word. The close writes the new word in cycle ``c`` and reads
@@ -319,8 +394,8 @@ Collisions
    * - Case
      - Outcome
    * - Record on ``est_i`` in the window-strobe cycle ``s``
-     - Counted in the window that ends at ``s``, both in its window currents
-       and in its own rail and socket evaluation
+     - Counted in the window that ends at ``s``, in its window currents, in
+       its record count ``n`` and in its own rail and socket evaluation
    * - Record in cycle ``s+1`` or later
      - Counted in the next window only
    * - Records in consecutive cycles
@@ -338,15 +413,22 @@ Collisions
        and the next window's currents are added at least 200 cycles later
    * - ``sust_window`` written between closes
      - Takes effect at the next close, which restarts the ring
+   * - ``sust_limit`` or the voltage code changed between two caps
+     - ``dom_sust_pwr_o`` follows within ``ND + 1`` cycles. ``dom_cap_o``
+       and ``sust_active_o`` keep their values until the next bucket
 
 Assertions
 ----------
 
 The unit asserts that each domain current is the exact quotient (or 65535
 when it saturates), that the socket sum equals the sum of the latest domain
-currents, that a socket sum above the limit sets the flag, that the cap
+currents, that a socket sum or projection above the limit sets the flag,
+that a full window's projection compares like its sum, that the flag never
+clears while the sum is above the release limit, that the cap
 divider is never started while busy, that no window current arrives while a
 bucket is being closed, that the bucket leaving the
 running sum is never larger than the sum, that ``Q`` never exceeds ``L``,
 that every cap lies between ``cap_min`` and the lower of ``cap_max`` and
-``PL``, and that ``peak_thr_o`` is the OR of the rail and socket flags.
+``PL``, that ``dom_sust_pwr_o[d]`` is the exact limit power once ``L`` and
+``v`` of the domain have been steady for ``ND + 2`` cycles, and that
+``peak_thr_o`` is the OR of the rail and socket flags.
