@@ -28,11 +28,16 @@ if ! grep -qs '^VM_COVERAGE = 1' "$(dirname "$bin")"/*_classes.mk; then
   exit 1
 fi
 
-# List the top-level runs whose data are missing or older than the testbench
+# List the top-level runs with no verdict newer than the testbench, or a pass without fresh data
+# A failed run writes no coverage data, and running it again would only repeat the failure.
 : > "$out/rerun_top.txt"
 while read -r name seed args; do
   dat="$top_out/${name}_${seed}.cov.dat"
-  if [ ! -f "$dat" ] || [ "$dat" -ot "$bin" ] || [ ! -f "$top_out/${name}_${seed}.result" ]; then
+  res="$top_out/${name}_${seed}.result"
+  verdict=none
+  [ -f "$res" ] && read -r verdict _ < "$res"
+  if [ "$verdict" = none ] || [ "$res" -ot "$bin" ] ||
+    { [ "$verdict" = pass ] && { [ ! -f "$dat" ] || [ "$dat" -ot "$bin" ]; }; }; then
     echo "$name $seed ${args:-}" >> "$out/rerun_top.txt"
   fi
 done < <(grep -vE '^[[:space:]]*(#|$)' "$list")
