@@ -432,6 +432,62 @@ values of the reservations, the oversubscription and map-error flags, the
 guaranteed parts of a domain kept whole below max(C, S), and the timing of
 ``done_o``. These are covered by the allocator's own testbench.
 
+Mutant equivalence
+------------------
+
+``make mutants`` tries to prove a mutant equivalent to the design when the
+mutant survives its catching test and ``dv/mutants/equiv`` holds a script
+for its row. Row M03 is proved by eqy on ``kpc_droop_resp`` alone. Row M15
+drops the clear from the valid flag of the third stage of the core stage's
+level sweep (``k3_valid_q``), so it can change the design only in a cycle in
+which a period strobe meets a sweep in flight. The specification rules that
+out: a period strobe never comes while ``busy_o`` is high, because the
+register file refuses a period below 4,000 cycles and an allocation takes at
+most 2,000 (interface specification, Budget allocation, Collisions and
+special cases). ``dv/mutants/equiv/M15.sby``
+proves the whole ``kpc_alloc`` with that rule as the only constraint, every
+other input free in every cycle, reset low in the first cycle and free after
+it. The harness ``kpc_alloc_equiv`` runs the allocator at 4 partitions by 4
+cores and 1 domain with its real stages, and the proof has two tasks.
+
+Task ``invariant`` proves these invariants on the original allocator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Meaning
+   * - ``i_busy``
+     - The allocator is busy in every phase but idle.
+   * - ``i_core_phase``, ``i_core_start``
+     - The core stage leaves idle only in the allocator's core phase, and
+       its start comes in that phase while the stage is idle.
+   * - ``i_issue_search``, ``i_issue_beat``
+     - A sweep is issued only in the search state, at beat 0.
+   * - ``i_read_search``, ``i_clip_search``
+     - The first two stages of the sweep are valid only in the search, share
+       or grant states.
+
+So the second stage is valid only while the allocator is busy, and then no
+strobe comes, which is the one case in which the mutated line differs.
+
+Task ``step`` builds a miter of the original and the mutant in which every
+register is cut. Both copies read the register values from the same free
+inputs, which are assumed to meet the invariants above whenever reset is
+high, and the miter asserts that the copies drive the same outputs and the
+same next value of every register. Both tasks are 1-inductive. Together they
+show, cycle by cycle from reset, that the two allocators hold the same
+registers and drive the same outputs. Out-of-range reads of the reduced
+build read 0 in both copies, as they do in Verilator. The runner reads the
+original from its unmutated tree and the mutant from the mutant's tree.
+
+Without the strobe rule, task ``step`` fails on a strobe in a cycle with the
+second stage valid, and it also fails for a mutant that inverts the
+first-beat flag of the same stage. The invariants hold for a sweep of one
+beat, which covers up to 4 cores. With 8 cores the sweep takes two beats and
+``i_issue_beat`` no longer holds, so the proof was not run at that size.
+
 Known issues
 ------------
 

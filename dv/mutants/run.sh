@@ -106,6 +106,15 @@ run_row() {
       verdict=EQUIVALENT
     fi
   fi
+
+  # Or by a SymbiYosys script, every task of which must pass
+  if [ "$verdict" = SURVIVED ] && [ -f "$root/dv/mutants/equiv/$id.sby" ]; then
+    sed "s|@GOLD@|$out/base|g; s|@GATE@|$tree|g" "$root/dv/mutants/equiv/$id.sby" > "$tree/$id.sby"
+    if (cd "$tree" && TMPDIR=/tmp timeout "$limit" sby -f "$id.sby") > "$out/$id.sby.log" 2>&1 &&
+      grep -q "DONE (PASS" "$out/$id.sby.log" && ! grep -q "DONE ([^P]" "$out/$id.sby.log"; then
+      verdict=EQUIVALENT
+    fi
+  fi
   echo "$verdict" > "$out/$id.result"
   echo "mutant $id ($file:$at, $spec): $verdict"
   # Keep the tree of a mutant that was not killed, for a look
@@ -174,7 +183,7 @@ while IFS=$'\t' read -r id unit file line kind op _ _ spec; do
     killed=$((killed + 1))
   elif [ "$verdict" = EQUIVALENT ]; then
     equivalent=$((equivalent + 1))
-    note="proved equivalent by eqy, dv/mutants/equiv/$id.eqy"
+    note="proved equivalent by $(ls "$root/dv/mutants/equiv/$id".{eqy,sby} 2>/dev/null | sed "s|^$root/||" | head -n 1)"
   else
     broken=$((broken + 1))
   fi
