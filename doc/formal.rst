@@ -28,7 +28,7 @@ Running the proofs
 below, three at a time (``FORMAL_JOBS``), prints the result, wall time and
 CPU time of each, and fails when any task ends in anything but a pass (a
 failed proof, an unreached cover, an error or a timeout). Each task is
-stopped after ``FORMAL_TIMEOUT`` seconds (540 by default). The CPU time is
+stopped after ``FORMAL_TIMEOUT`` seconds (900 by default). The CPU time is
 that of the task's whole process tree, solvers included, counted by
 ``dv/formal/cpu_time.py``. It is the time the task needs on one free core,
 which the wall time on a shared machine overstates. The work directories and
@@ -40,101 +40,138 @@ and 3 (``SEEDS``).
 Results
 -------
 
-The run times below were measured on the shared 8-core build machine with
-other jobs running. The allocator rows give the CPU time and, in brackets,
-the wall time of one ``FORMAL_JOBS=3`` run under a load of about 10, with
-``FORMAL_TIMEOUT`` raised to 1,500 s. The whole run took 4.5 minutes and 9.2
-CPU minutes.
+The CPU times below were measured on the shared 8-core build machine under a
+load of 42 to 48, each task on its own with ``FORMAL_TIMEOUT`` raised. Under
+such a load a task takes several times the CPU time it takes on a quiet
+machine (``kpc_alloc`` ``prove`` took 17 s of CPU at a load of about 10 and
+199 s here), so only times measured in the same session compare. The
+"before" column is the engine and depth each task had before the run-time
+work, the "after" column the present ones, and a dash means that the task
+did not change. Together the changes take about 240 s of CPU out of at least
+1,770 s.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 11 26 15 28
+   :widths: 20 16 22 12 12 18
 
    * - Proof and task
      - Engine
      - Configuration
-     - Run time
+     - CPU before
+     - CPU after
      - Result
    * - ``kpc_dvfs_seq`` ``prove``
      - smtbmc, bitwuzla
      - 1 domain, full 64-entry table
-     - 1037 s (305 s of CPU)
-     - proved (k-induction, k = 4)
+     - 316 s (k = 4)
+     - 275 s (k = 3)
+     - proved (k-induction, k = 3)
    * - ``kpc_dvfs_seq`` ``prove2``
      - smtbmc, bitwuzla
      - 2 domains, full table
-     - 1083 s (453 s of CPU)
-     - proved (k-induction, k = 4)
+     - over 491 s (k = 4)
+     - \-
+     - proved (k-induction, k = 4) in earlier runs
    * - ``kpc_dvfs_seq`` ``cover``
      - smtbmc, bitwuzla
      - 1 domain
-     - 87 s
+     - 25 s
+     - \-
      - every cover reached by step 11
    * - ``kpc_droop_resp`` ``level``
      - abc pdr
      - 1 domain of 4 cores
-     - 7 s
+     - 6 s
+     - \-
      - proved (unbounded)
    * - ``kpc_droop_resp`` ``action``
      - abc pdr
      - 1 domain of 4 cores
      - 4 s
+     - \-
      - proved (unbounded)
    * - ``kpc_droop_resp`` ``cover``
      - smtbmc, yices
      - 1 domain of 4 cores
-     - 1 s
+     - 2 s
+     - \-
      - every cover reached by step 8
    * - ``kpc_alloc`` ``phases``
-     - smtbmc, yices
+     - smtbmc, bitwuzla (was yices)
      - 2 partitions by 2 cores, 1 domain, stages as contracts
-     - 55 s CPU (75 s)
+     - 344 s
+     - 183 s
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``serial``
      - smtbmc, yices
      - as ``phases``, with its checks assumed
-     - 118 s CPU (154 s)
+     - 173 s
+     - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``surplus``
-     - smtbmc, yices
+     - smtbmc, bitwuzla (was yices)
      - as ``phases``, with the checks of ``phases`` and ``serial`` assumed
-     - 108 s CPU (143 s)
+     - 160 s
+     - 123 s
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``prove``
      - smtbmc, yices
      - as ``phases``, with the checks of the three tasks above assumed
-     - 17 s CPU (23 s)
+     - 199 s
+     - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``cover``
      - smtbmc, yices
      - as ``phases``
-     - 13 s CPU (18 s)
+     - 12 s
+     - \-
      - every cover reached by step 22
    * - ``kpc_alloc_search`` ``prove``
      - smtbmc, bitwuzla
      - 2 partitions
-     - 7 s CPU (9 s)
+     - 6 s
+     - \-
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_search`` ``cover``
      - smtbmc, bitwuzla
      - 2 partitions
-     - 3 s CPU (6 s)
+     - 3 s
+     - \-
      - every cover reached by step 16
    * - ``kpc_alloc_core`` ``prove``
      - smtbmc, bitwuzla
      - 2 partitions by 2 cores
-     - 8 s CPU (12 s)
+     - 9 s
+     - \-
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``prove``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 9 s CPU (12 s)
+     - 8 s
+     - \-
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``cover``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 11 s CPU (12 s)
+     - 11 s
+     - \-
      - every cover reached by step 22
+
+Nearly all of the time is spent in one solver call per proof, the first
+induction step of the deepest unrolling, and the base case takes a few
+percent of it. The other engines and depths that were tried cost as much or
+more: yices on the sequencer ``prove`` task (stopped after 288 s), depth 2
+and depth 4 on the same task (306 s and 316 s, both proved), and bitwuzla on
+``kpc_alloc`` ``prove`` (200 s) and ``serial`` (stopped after 246 s). In the
+run before the changes, ``prove2`` was stopped at 1,800 s of wall time after
+491 s of CPU. On a free core it needs 450 to 540 s, which is why the
+default ``FORMAL_TIMEOUT`` is 900 s.
+
+A task cannot be split into property groups that each assume the others one
+cycle late, as a way to run them in parallel. SymbiYosys moves every delayed
+assumption to the current cycle (``chformal -assume -early``) before the
+solver sees it, which turns such a split into a circular argument that
+proves anything.
 
 Sequencer ordering
 ------------------
@@ -211,7 +248,9 @@ clock, for example that the rail is known exactly when the domain has left
 ``VTOP``, that its active table equals the tracked one and is
 non-decreasing, and that during the raise every open request raises the rail
 or lowers the clock. They are proved like the assertions above and make the whole set
-4-inductive, so the proof is complete for every depth.
+inductive, so the proof is complete for every depth. With one domain the set
+is 2-inductive, and task ``prove`` runs at depth 3, where it closes fastest.
+Task ``prove2`` runs at depth 4.
 
 Left out: the timeout output, ``dom_held_o``, the decision rules beyond the
 ordering they guarantee, and the choice of target. ``vf_guard`` is held

@@ -5,7 +5,8 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+# The one-domain set is already 2-inductive, and depth 3 closed fastest
+prove: depth 3
 prove2: mode prove
 prove2: depth 4
 cover: mode cover

@@ -3,7 +3,7 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-540}
+limit=${FORMAL_TIMEOUT:-900}
 jobs=${FORMAL_JOBS:-3}
 here=$root/dv/formal
 mkdir -p "$out"
