@@ -47,8 +47,9 @@ machine (``kpc_alloc`` ``prove`` took 17 s of CPU at a load of about 10 and
 199 s here), so only times measured in the same session compare. The
 "before" column is the engine and depth each task had before the run-time
 work, the "after" column the present ones, and a dash means that the task
-did not change. Together the changes take about 240 s of CPU out of at least
-1,770 s.
+did not change. Together the changes take about 240 s of CPU out of about
+1,690 s, or 14%. The two sequencer depths of task ``prove`` were measured in
+separate runs under a similar load, and the two of ``prove2`` side by side.
 
 .. list-table::
    :header-rows: 1
@@ -69,9 +70,9 @@ did not change. Together the changes take about 240 s of CPU out of at least
    * - ``kpc_dvfs_seq`` ``prove2``
      - smtbmc, bitwuzla
      - 2 domains, full table
-     - over 491 s (k = 4)
+     - 417 s (k = 4)
      - \-
-     - proved (k-induction, k = 4) in earlier runs
+     - proved (k-induction, k = 4)
    * - ``kpc_dvfs_seq`` ``cover``
      - smtbmc, bitwuzla
      - 1 domain
@@ -162,10 +163,11 @@ induction step of the deepest unrolling, and the base case takes a few
 percent of it. The other engines and depths that were tried cost as much or
 more: yices on the sequencer ``prove`` task (stopped after 288 s), depth 2
 and depth 4 on the same task (306 s and 316 s, both proved), and bitwuzla on
-``kpc_alloc`` ``prove`` (200 s) and ``serial`` (stopped after 246 s). In the
-run before the changes, ``prove2`` was stopped at 1,800 s of wall time after
-491 s of CPU. On a free core it needs 450 to 540 s, which is why the
-default ``FORMAL_TIMEOUT`` is 900 s.
+``kpc_alloc`` ``prove`` (200 s) and ``serial`` (stopped after 246 s). Task
+``prove2`` also closes at depth 3, in 403 s against 417 s at depth 4 in the
+same session, too small a difference to change it. In a run under a load of
+45 it was stopped at 1,800 s of wall time after 491 s of CPU. On a free core
+it needs 450 to 540 s, which is why the default ``FORMAL_TIMEOUT`` is 900 s.
 
 A task cannot be split into property groups that each assume the others one
 cycle late, as a way to run them in parallel. SymbiYosys moves every delayed
