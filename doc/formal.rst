@@ -41,7 +41,7 @@ Results
 -------
 
 The CPU times below were measured on the shared 8-core build machine under a
-load of 42 to 48, each task on its own with ``FORMAL_TIMEOUT`` raised. Under
+load of 32 to 48, each task in a run of its own with a raised timeout. Under
 such a load a task takes several times the CPU time it takes on a quiet
 machine (``kpc_alloc`` ``prove`` took 17 s of CPU at a load of about 10 and
 199 s here), so only times measured in the same session compare. The
