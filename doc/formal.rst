@@ -47,9 +47,12 @@ machine (``kpc_alloc`` ``prove`` took 17 s of CPU at a load of about 10 and
 199 s here), so only times measured in the same session compare. The
 "before" column is the engine and depth each task had before the run-time
 work, the "after" column the present ones, and a dash means that the task
-did not change. Together the changes take about 240 s of CPU out of about
-1,690 s, or 14%. The two sequencer depths of task ``prove`` were measured in
-separate runs under a similar load, and the two of ``prove2`` side by side.
+did not change. The only change is the depth of the one-domain sequencer
+proof, about 40 s, measured in separate runs under a similar load. A full
+run of ``dv/formal/run.sh`` with ``FORMAL_JOBS=2`` under a load of 21 to 31
+passed every task in 16 minutes of wall time and 1,253 s of CPU, with
+``phases`` and ``surplus`` on bitwuzla (206 s and 97 s); with yices, as
+they are now, the same two tasks took 54 s and 113 s a few minutes later.
 
 .. list-table::
    :header-rows: 1
@@ -98,10 +101,10 @@ separate runs under a similar load, and the two of ``prove2`` side by side.
      - \-
      - every cover reached by step 8
    * - ``kpc_alloc`` ``phases``
-     - smtbmc, bitwuzla (was yices)
+     - smtbmc, yices
      - 2 partitions by 2 cores, 1 domain, stages as contracts
      - 344 s
-     - 183 s
+     - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``serial``
      - smtbmc, yices
@@ -110,10 +113,10 @@ separate runs under a similar load, and the two of ``prove2`` side by side.
      - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``surplus``
-     - smtbmc, bitwuzla (was yices)
+     - smtbmc, yices
      - as ``phases``, with the checks of ``phases`` and ``serial`` assumed
      - 160 s
-     - 123 s
+     - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``prove``
      - smtbmc, yices
@@ -163,7 +166,11 @@ induction step of the deepest unrolling, and the base case takes a few
 percent of it. The other engines and depths that were tried cost as much or
 more: yices on the sequencer ``prove`` task (stopped after 288 s), depth 2
 and depth 4 on the same task (306 s and 316 s, both proved), and bitwuzla on
-``kpc_alloc`` ``prove`` (200 s) and ``serial`` (stopped after 246 s). Task
+``kpc_alloc`` ``prove`` (200 s) and ``serial`` (stopped after 246 s).
+Bitwuzla closed ``phases`` in 183 s and ``surplus`` in 123 s under the heavy
+load, which looked like a gain over the 344 s and 160 s of yices, but the
+quieter run above showed yices faster on ``phases`` and level on
+``surplus``, so both stay on yices. Task
 ``prove2`` also closes at depth 3, in 403 s against 417 s at depth 4 in the
 same session, too small a difference to change it. In a run under a load of
 45 it was stopped at 1,800 s of wall time after 491 s of CPU. On a free core

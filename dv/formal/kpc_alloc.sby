@@ -18,12 +18,7 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-# Bitwuzla closes phases and surplus in less time than yices, and yices the others
-phases: smtbmc bitwuzla
-serial: smtbmc yices
-surplus: smtbmc bitwuzla
-prove: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 phases: read_slang -D KPC_FV_PHASES kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
