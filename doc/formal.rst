@@ -28,7 +28,7 @@ Running the proofs
 below, three at a time (``FORMAL_JOBS``), prints the result, wall time and
 CPU time of each, and fails when any task ends in anything but a pass (a
 failed proof, an unreached cover, an error or a timeout). Each task is
-stopped after ``FORMAL_TIMEOUT`` seconds (540 by default). The CPU time is
+stopped after ``FORMAL_TIMEOUT`` seconds (900 by default). The CPU time is
 that of the task's whole process tree, solvers included, counted by
 ``dv/formal/cpu_time.py``. It is the time the task needs on one free core,
 which the wall time on a shared machine overstates. The work directories and
@@ -40,101 +40,147 @@ and 3 (``SEEDS``).
 Results
 -------
 
-The run times below were measured on the shared 8-core build machine with
-other jobs running. The allocator rows give the CPU time and, in brackets,
-the wall time of one ``FORMAL_JOBS=3`` run under a load of about 10, with
-``FORMAL_TIMEOUT`` raised to 1,500 s. The whole run took 4.5 minutes and 9.2
-CPU minutes.
+The CPU times below were measured on the shared 8-core build machine under a
+load of 32 to 48, each task in a run of its own with a raised timeout. Under
+such a load a task takes several times the CPU time it takes on a quiet
+machine (``kpc_alloc`` ``prove`` took 17 s of CPU at a load of about 10 and
+199 s here), so only times measured in the same session compare. The
+"before" column is the engine and depth each task had before the run-time
+work, the "after" column the present ones, and a dash means that the task
+did not change. The only change is the depth of the one-domain sequencer
+proof, about 40 s, measured in separate runs under a similar load. A full
+run of ``dv/formal/run.sh`` with ``FORMAL_JOBS=2`` under a load of 21 to 31
+passed every task in 16 minutes of wall time and 1,253 s of CPU, with
+``phases`` and ``surplus`` on bitwuzla (206 s and 97 s); with yices, as
+they are now, the same two tasks took 54 s and 113 s a few minutes later.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 11 26 15 28
+   :widths: 20 16 22 12 12 18
 
    * - Proof and task
      - Engine
      - Configuration
-     - Run time
+     - CPU before
+     - CPU after
      - Result
    * - ``kpc_dvfs_seq`` ``prove``
      - smtbmc, bitwuzla
      - 1 domain, full 64-entry table
-     - 1037 s (305 s of CPU)
-     - proved (k-induction, k = 4)
+     - 316 s (k = 4)
+     - 275 s (k = 3)
+     - proved (k-induction, k = 3)
    * - ``kpc_dvfs_seq`` ``prove2``
      - smtbmc, bitwuzla
      - 2 domains, full table
-     - 1083 s (453 s of CPU)
+     - 417 s (k = 4)
+     - \-
      - proved (k-induction, k = 4)
    * - ``kpc_dvfs_seq`` ``cover``
      - smtbmc, bitwuzla
      - 1 domain
-     - 87 s
+     - 25 s
+     - \-
      - every cover reached by step 11
    * - ``kpc_droop_resp`` ``level``
      - abc pdr
      - 1 domain of 4 cores
-     - 7 s
+     - 6 s
+     - \-
      - proved (unbounded)
    * - ``kpc_droop_resp`` ``action``
      - abc pdr
      - 1 domain of 4 cores
      - 4 s
+     - \-
      - proved (unbounded)
    * - ``kpc_droop_resp`` ``cover``
      - smtbmc, yices
      - 1 domain of 4 cores
-     - 1 s
+     - 2 s
+     - \-
      - every cover reached by step 8
    * - ``kpc_alloc`` ``phases``
      - smtbmc, yices
      - 2 partitions by 2 cores, 1 domain, stages as contracts
-     - 55 s CPU (75 s)
+     - 344 s
+     - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``serial``
      - smtbmc, yices
      - as ``phases``, with its checks assumed
-     - 118 s CPU (154 s)
+     - 173 s
+     - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``surplus``
      - smtbmc, yices
      - as ``phases``, with the checks of ``phases`` and ``serial`` assumed
-     - 108 s CPU (143 s)
+     - 160 s
+     - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``prove``
      - smtbmc, yices
      - as ``phases``, with the checks of the three tasks above assumed
-     - 17 s CPU (23 s)
+     - 199 s
+     - \-
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``cover``
      - smtbmc, yices
      - as ``phases``
-     - 13 s CPU (18 s)
+     - 12 s
+     - \-
      - every cover reached by step 22
    * - ``kpc_alloc_search`` ``prove``
      - smtbmc, bitwuzla
      - 2 partitions
-     - 7 s CPU (9 s)
+     - 6 s
+     - \-
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_search`` ``cover``
      - smtbmc, bitwuzla
      - 2 partitions
-     - 3 s CPU (6 s)
+     - 3 s
+     - \-
      - every cover reached by step 16
    * - ``kpc_alloc_core`` ``prove``
      - smtbmc, bitwuzla
      - 2 partitions by 2 cores
-     - 8 s CPU (12 s)
+     - 9 s
+     - \-
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``prove``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 9 s CPU (12 s)
+     - 8 s
+     - \-
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``cover``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 11 s CPU (12 s)
+     - 11 s
+     - \-
      - every cover reached by step 22
+
+Nearly all of the time is spent in one solver call per proof, the first
+induction step of the deepest unrolling, and the base case takes a few
+percent of it. The other engines and depths that were tried cost as much or
+more: yices on the sequencer ``prove`` task (stopped after 288 s), depth 2
+and depth 4 on the same task (306 s and 316 s, both proved), and bitwuzla on
+``kpc_alloc`` ``prove`` (200 s) and ``serial`` (stopped after 246 s).
+Bitwuzla closed ``phases`` in 183 s and ``surplus`` in 123 s under the heavy
+load, which looked like a gain over the 344 s and 160 s of yices, but the
+quieter run above showed yices faster on ``phases`` and level on
+``surplus``, so both stay on yices. Task
+``prove2`` also closes at depth 3, in 403 s against 417 s at depth 4 in the
+same session, too small a difference to change it. In a run under a load of
+45 it was stopped at 1,800 s of wall time after 491 s of CPU. On a free core
+it needs 450 to 540 s, which is why the default ``FORMAL_TIMEOUT`` is 900 s.
+
+A task cannot be split into property groups that each assume the others one
+cycle late, as a way to run them in parallel. SymbiYosys moves every delayed
+assumption to the current cycle (``chformal -assume -early``) before the
+solver sees it, which turns such a split into a circular argument that
+proves anything.
 
 Sequencer ordering
 ------------------
@@ -211,7 +257,9 @@ clock, for example that the rail is known exactly when the domain has left
 ``VTOP``, that its active table equals the tracked one and is
 non-decreasing, and that during the raise every open request raises the rail
 or lowers the clock. They are proved like the assertions above and make the whole set
-4-inductive, so the proof is complete for every depth.
+inductive, so the proof is complete for every depth. With one domain the set
+is 2-inductive, and task ``prove`` runs at depth 3, where it closes fastest.
+Task ``prove2`` runs at depth 4.
 
 Left out: the timeout output, ``dom_held_o``, the decision rules beyond the
 ordering they guarantee, and the choice of target. ``vf_guard`` is held
@@ -431,6 +479,62 @@ Left out: the accuracy of the search against exact water-filling, the
 values of the reservations, the oversubscription and map-error flags, the
 guaranteed parts of a domain kept whole below max(C, S), and the timing of
 ``done_o``. These are covered by the allocator's own testbench.
+
+Mutant equivalence
+------------------
+
+``make mutants`` tries to prove a mutant equivalent to the design when the
+mutant survives its catching test and ``dv/mutants/equiv`` holds a script
+for its row. Row M03 is proved by eqy on ``kpc_droop_resp`` alone. Row M15
+drops the clear from the valid flag of the third stage of the core stage's
+level sweep (``k3_valid_q``), so it can change the design only in a cycle in
+which a period strobe meets a sweep in flight. The specification rules that
+out: a period strobe never comes while ``busy_o`` is high, because the
+register file refuses a period below 4,000 cycles and an allocation takes at
+most 2,000 (interface specification, Budget allocation, Collisions and
+special cases). ``dv/mutants/equiv/M15.sby``
+proves the whole ``kpc_alloc`` with that rule as the only constraint, every
+other input free in every cycle, reset low in the first cycle and free after
+it. The harness ``kpc_alloc_equiv`` runs the allocator at 4 partitions by 4
+cores and 1 domain with its real stages, and the proof has two tasks.
+
+Task ``invariant`` proves these invariants on the original allocator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Meaning
+   * - ``i_busy``
+     - The allocator is busy in every phase but idle.
+   * - ``i_core_phase``, ``i_core_start``
+     - The core stage leaves idle only in the allocator's core phase, and
+       its start comes in that phase while the stage is idle.
+   * - ``i_issue_search``, ``i_issue_beat``
+     - A sweep is issued only in the search state, at beat 0.
+   * - ``i_read_search``, ``i_clip_search``
+     - The first two stages of the sweep are valid only in the search, share
+       or grant states.
+
+So the second stage is valid only while the allocator is busy, and then no
+strobe comes, which is the one case in which the mutated line differs.
+
+Task ``step`` builds a miter of the original and the mutant in which every
+register is cut. Both copies read the register values from the same free
+inputs, which are assumed to meet the invariants above whenever reset is
+high, and the miter asserts that the copies drive the same outputs and the
+same next value of every register. Both tasks are 1-inductive. Together they
+show, cycle by cycle from reset, that the two allocators hold the same
+registers and drive the same outputs. Out-of-range reads of the reduced
+build read 0 in both copies, as they do in Verilator. The runner reads the
+original from its unmutated tree and the mutant from the mutant's tree.
+
+Without the strobe rule, task ``step`` fails on a strobe in a cycle with the
+second stage valid, and it also fails for a mutant that inverts the
+first-beat flag of the same stage. The invariants hold for a sweep of one
+beat, which covers up to 4 cores. With 8 cores the sweep takes two beats and
+``i_issue_beat`` no longer holds, so the proof was not run at that size.
 
 Known issues
 ------------
