@@ -59,3 +59,7 @@
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(cov_alloc_policy)
 `endif
+// Independent checks of the droop path, thermal protection and current limits
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_lim_peak)
+`endif

@@ -1,0 +1,219 @@
+// Rail and socket peak-current checks, cycle by cycle from the estimate records
+
+`ifndef IND_LIM_MODEL_SVH
+`define IND_LIM_MODEL_SVH
+
+class ind_lim_model extends kpc_ref_model;
+  kpc_reg_ref regs;
+  ind_capture cap;
+
+  // Latest totals, domain currents and flags
+  longint unsigned total[MaxCores];
+  longint unsigned cur[MaxDomains];
+  bit rail[MaxDomains];
+  bit sock = 1'b0;
+
+  // Flag changes waiting for their cycle
+  typedef struct {
+    longint unsigned at;
+    int dom;  // -1 for the socket flag
+    bit value;
+  } flag_upd_t;
+  flag_upd_t rail_q[$];
+  flag_upd_t sock_flag_q[$];
+
+  // Socket evaluations waiting for their limit in cycle 3
+  typedef struct {
+    longint unsigned at;
+    longint unsigned sum;
+  } sock_eval_t;
+  sock_eval_t sock_q[$];
+
+  // Window currents by window strobe
+  typedef struct {
+    longint unsigned strobe;
+    longint unsigned cur[MaxDomains];
+  } win_cur_t;
+  win_cur_t win_hist[$];
+
+  bit seen_reset = 1'b0;
+  bit in_reset = 1'b1;
+
+  // Figures
+  longint unsigned evals = 0, rail_sets = 0, rail_clears = 0, rail_holds = 0, vzero_evals = 0;
+  longint unsigned sock_sets = 0, sock_clears = 0, sock_holds = 0, cycles = 0;
+  longint unsigned rail_rises = 0, sock_rises = 0, max_sum = 0;
+  bit last_rail[MaxDomains];
+  bit last_sock = 1'b0;
+
+  function new(kpc_reg_ref regs);
+    super.new("ind_lim_model");
+    this.regs = regs;
+    reset_state();
+  endfunction
+
+  function void reset_state();
+    foreach (total[c]) total[c] = 0;
+    foreach (cur[d]) begin
+      cur[d] = 0;
+      rail[d] = 1'b0;
+      last_rail[d] = 1'b0;
+    end
+    sock = 1'b0;
+    last_sock = 1'b0;
+    rail_q.delete();
+    sock_flag_q.delete();
+    sock_q.delete();
+    win_hist.delete();
+  endfunction
+
+  // Window current of a domain that a register read sampled in cycle k shows
+  function longint unsigned cur_seen(int unsigned d, longint unsigned k, output bit known);
+    known = 1'b0;
+    for (int i = win_hist.size() - 1; i >= 0; i--) begin
+      if (win_hist[i].strobe + 5 <= k) begin
+        known = 1'b1;
+        return win_hist[i].cur[d];
+      end
+    end
+    return 0;
+  endfunction
+
+  function longint unsigned dom_power(int unsigned d);
+    longint unsigned s = 0;
+    for (int unsigned c = 4 * d; c < 4 * d + 4; c++) s += total[c];
+    return s;
+  endfunction
+
+  function void push_flag(longint unsigned at, int dom, bit value);
+    flag_upd_t u;
+    u.at = at;
+    u.dom = dom;
+    u.value = value;
+    if (dom < 0) sock_flag_q.push_back(u);
+    else rail_q.push_back(u);
+  endfunction
+
+  virtual function void cycle(const ref kpc_snap_t s);
+    ind_probe_t r;
+    if (cap == null) return;
+    r = cap.take(s.cycle);
+    if (!r.valid) return;
+
+    // Reset clears every flag and current
+    if (!r.rst_n) begin
+      // The flops take the reset in its first cycle, so check from the second
+      if (seen_reset && in_reset) begin
+        checks++;
+        if (r.peak_thr != '0)
+          error($sformatf("cycle %0d in reset: peak throttle 0x%02h", s.cycle, r.peak_thr));
+      end
+      seen_reset = 1'b1;
+      in_reset = 1'b1;
+      reset_state();
+      return;
+    end
+    if (!seen_reset) return;
+    in_reset = 1'b0;
+    cycles++;
+
+    // Socket evaluations reach cycle 3 and read the platform limit and hysteresis
+    while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
+      sock_eval_t e = sock_q.pop_front();
+      longint unsigned lim = r.plat_cur_limit;
+      longint unsigned hy = r.glob.peak_hyst;
+      longint unsigned rel = (lim > hy) ? lim - hy : 0;
+      if (e.sum > lim) begin
+        push_flag(s.cycle + 1, -1, 1'b1);
+        sock_sets++;
+      end else if (e.sum <= rel) begin
+        push_flag(s.cycle + 1, -1, 1'b0);
+        sock_clears++;
+      end else sock_holds++;
+    end
+
+    // Flags loaded at the edges before this cycle
+    while (rail_q.size() > 0 && rail_q[0].at <= s.cycle) begin
+      flag_upd_t u = rail_q.pop_front();
+      rail[u.dom] = u.value;
+    end
+    while (sock_flag_q.size() > 0 && sock_flag_q[0].at <= s.cycle) begin
+      flag_upd_t u = sock_flag_q.pop_front();
+      sock = u.value;
+    end
+
+    // Peak throttle at the sequencer and PI inputs
+    foreach (rail[d]) begin
+      bit want = rail[d] | sock;
+      checks++;
+      if (r.peak_thr[d] !== want)
+        error($sformatf("cycle %0d: domain %0d peak throttle %0b, model %0b (rail %0b, socket %0b)", s.cycle, d,
+                        r.peak_thr[d], want, rail[d], sock));
+      checks++;
+      if (r.pi_peak_thr[d] !== r.peak_thr[d])
+        error($sformatf("cycle %0d: domain %0d peak throttle %0b at the PI loops, %0b at the sequencer", s.cycle, d,
+                        r.pi_peak_thr[d], r.peak_thr[d]));
+      if (rail[d] && !last_rail[d]) rail_rises++;
+      last_rail[d] = rail[d];
+    end
+    if (sock && !last_sock) sock_rises++;
+    last_sock = sock;
+
+    // Rail evaluation of this cycle's record
+    if (r.est.valid && r.est.core < MaxCores) begin
+      int unsigned c = r.est.core;
+      int unsigned d = c / 4;
+      longint unsigned p, lim, hy, rel, v, sum;
+      total[c] = r.est.total;
+      p = dom_power(d);
+      lim = regs.get(dom_addr(d, DomPeakLimit)) & 16'hFFFF;
+      if (r.plat_cur_limit < lim) lim = r.plat_cur_limit;
+      hy = r.glob.peak_hyst;
+      rel = (lim > hy) ? lim - hy : 0;
+      v = r.dom_state[d].vcode;
+      evals++;
+      if (v == 0) begin
+        vzero_evals++;
+        cur[d] = 0;
+      end else begin
+        if (25 * p > 2 * lim * v) begin
+          push_flag(s.cycle + 4, d, 1'b1);
+          rail_sets++;
+        end else if (25 * p <= 2 * rel * v) begin
+          push_flag(s.cycle + 4, d, 1'b0);
+          rail_clears++;
+        end else rail_holds++;
+        cur[d] = (25 * p) / (2 * v);
+        if (cur[d] > 65535) cur[d] = 65535;
+      end
+      sum = 0;
+      foreach (cur[k]) sum += cur[k];
+      if (sum > max_sum) max_sum = sum;
+      begin
+        sock_eval_t e;
+        e.at = s.cycle + 3;
+        e.sum = sum;
+        sock_q.push_back(e);
+      end
+    end
+
+    // Window currents include the record of the strobe cycle
+    if (r.tick.window) begin
+      win_cur_t w;
+      w.strobe = s.cycle;
+      foreach (cur[d]) w.cur[d] = cur[d];
+      win_hist.push_back(w);
+      if (win_hist.size() > 8) void'(win_hist.pop_front());
+    end
+  endfunction
+
+  virtual function void report();
+    $display("%s: %0d checks, %0d errors, %0d cycles, %0d rail evaluations (%0d with code 0)", name, checks, errors,
+             cycles, evals, vzero_evals);
+    $display("%s: rail set %0d, clear %0d, hold %0d, %0d rises; socket set %0d, clear %0d, hold %0d, %0d rises, largest sum %0d",
+             name, rail_sets, rail_clears, rail_holds, rail_rises, sock_sets, sock_clears, sock_holds, sock_rises,
+             max_sum);
+  endfunction
+endclass
+
+`endif

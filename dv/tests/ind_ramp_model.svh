@@ -1,0 +1,253 @@
+// Dispatch ramp limiter with idle flags and wake stagger, checked at the core pins from reset
+
+`ifndef IND_RAMP_MODEL_SVH
+`define IND_RAMP_MODEL_SVH
+
+class ind_ramp_model extends kpc_ref_model;
+  ind_capture cap;
+  kpc_droop_model droop;  // droop limit of each cycle, 15 when absent
+
+  // Ramped value, ramp count and the dispatch expected in the next cycle
+  int unsigned ramp[MaxCores];
+  int unsigned count[MaxCores];
+  int unsigned disp_next[MaxCores];
+
+  // Idle flags from the estimate records
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned lw;
+  } strobe_t;
+  strobe_t strobes[MaxCores][$];
+  int unsigned run_min[MaxCores];
+  bit idle[MaxCores];
+  bit idle_prev[MaxCores];
+
+  // Wake stagger
+  bit wake_pend[MaxCores];
+  int unsigned stagger_count[MaxDomains];
+  int unsigned rr_ptr[MaxDomains];
+
+  // Checking from reset, or from the first quiet cycle with idle flags assumed clear (+IND_RAMP_ARM)
+  bit from_reset = 1'b1;
+  bit armed = 1'b1;
+
+  bit seen_reset = 1'b0;
+  bit in_reset = 1'b1;
+
+  // Figures
+  longint unsigned cycles = 0, steps_up = 0, drops = 0, throttled = 0, droop_limited = 0, dom_checks = 0;
+  longint unsigned zero_cap = 0, idle_core_cycles = 0, wake_requests = 0, grants = 0, blocked = 0;
+  longint unsigned idle_rises = 0;
+
+  function new(ind_capture cap, kpc_droop_model droop = null);
+    super.new("ind_ramp_model");
+    this.cap = cap;
+    this.droop = droop;
+    if ($test$plusargs("IND_RAMP_ARM")) begin
+      from_reset = 1'b0;
+      armed = 1'b0;
+    end
+    reset_state();
+  endfunction
+
+  function void reset_state();
+    foreach (ramp[c]) begin
+      ramp[c] = KpcDefaultCfg.DispatchReset;
+      count[c] = 0;
+      disp_next[c] = KpcDefaultCfg.DispatchReset;
+      strobes[c].delete();
+      run_min[c] = 15;
+      idle[c] = 1'b0;
+      idle_prev[c] = 1'b0;
+      wake_pend[c] = 1'b0;
+    end
+    foreach (stagger_count[d]) begin
+      stagger_count[d] = 65535;
+      rr_ptr[d] = 3;
+    end
+  endfunction
+
+  // Lowest limit of the deltas a grant in cycle g takes: the latest strobe before g
+  function int unsigned taken_lw(int unsigned c, longint unsigned g, output bit found);
+    found = 1'b0;
+    for (int i = strobes[c].size() - 1; i >= 0; i--) begin
+      if (strobes[c][i].cycle + 1 <= g) begin
+        found = 1'b1;
+        return strobes[c][i].lw;
+      end
+    end
+    return 15;
+  endfunction
+
+  virtual function void cycle(const ref kpc_snap_t s);
+    ind_probe_t r;
+    bit requesting[MaxCores];
+    bit unblocked[MaxCores];
+    if (cap == null) return;
+    r = cap.take(s.cycle);
+    if (!r.valid) return;
+
+    // Reset holds the pins at DispatchReset and restarts every ramp there
+    if (!r.rst_n) begin
+      if (seen_reset && in_reset) begin
+        foreach (s.core_out[c]) begin
+          checks++;
+          if (s.core_out[c].dispatch != disp_t'(KpcDefaultCfg.DispatchReset))
+            error($sformatf("cycle %0d in reset: core %0d dispatch %0d", s.cycle, c, s.core_out[c].dispatch));
+        end
+      end
+      seen_reset = 1'b1;
+      in_reset = 1'b1;
+      reset_state();
+      return;
+    end
+    if (!seen_reset) return;
+    in_reset = 1'b0;
+
+    // Stretch flags of the domains follow the stretch pins in the same cycle
+    for (int d = 0; d < MaxDomains; d++) begin
+      bit any = 1'b0;
+      for (int c = 4 * d; c < 4 * d + 4; c++) any |= (s.core_out[c].stretch != 0);
+      checks++;
+      dom_checks++;
+      if (r.dom_stretch[d] !== any)
+        error($sformatf("cycle %0d: domain %0d stretch flag %0b, stretch pins %0d %0d %0d %0d", s.cycle, d,
+                        r.dom_stretch[d], s.core_out[4*d].stretch, s.core_out[4*d+1].stretch,
+                        s.core_out[4*d+2].stretch, s.core_out[4*d+3].stretch));
+    end
+
+    // Without the idle model, start at a cycle with every pin at 15 and no slow limit
+    if (!armed) begin
+      bit quiet = (r.peak_thr == '0);
+      foreach (s.core_out[c]) if (s.core_out[c].dispatch != 4'd15 || r.guard_cap[c] != 4'd15) quiet = 1'b0;
+      if (droop != null) foreach (droop.lim_prev[c]) if (droop.lim_prev[c] != 15) quiet = 1'b0;
+      if (r.glob.idle_thr != 0) quiet = 1'b0;
+      if (!quiet) return;
+      armed = 1'b1;
+      reset_state();
+      info($sformatf("armed at cycle %0d", s.cycle));
+    end
+    cycles++;
+
+    // Lowest pin limit over each core's measured window, the strobe cycle in both windows
+    foreach (s.core_out[c]) begin
+      int unsigned v = s.core_out[c].dispatch;
+      if (v < run_min[c]) run_min[c] = v;
+      if (s.evt_valid[c]) begin
+        strobe_t st;
+        st.cycle = s.cycle;
+        st.lw = run_min[c];
+        strobes[c].push_back(st);
+        if (strobes[c].size() > 4) void'(strobes[c].pop_front());
+        run_min[c] = v;
+      end
+    end
+
+    // Idle flag of a record's core changes in the record cycle g + 11
+    if (r.est.valid && r.est.core < MaxCores) begin
+      int unsigned c = r.est.core;
+      longint unsigned g = s.cycle - 11;
+      ind_probe_t rt = cap.take(s.cycle - 2);
+      bit found;
+      int unsigned lw = taken_lw(c, g, found);
+      bit now_idle = (longint'(r.est.dyn) * 15 < longint'(rt.glob.idle_thr) * lw);
+      if (!found && from_reset) error($sformatf("cycle %0d: record of core %0d with no strobe before its grant", s.cycle, c));
+      if (!rt.valid) error($sformatf("cycle %0d: no probe record for cycle %0d", s.cycle, s.cycle - 2));
+      if (!from_reset) now_idle = 1'b0;
+      if (now_idle && !idle[c]) idle_rises++;
+      idle[c] = now_idle;
+    end
+
+    // Wake requests: leaving idle now or still pending, dropped while idle
+    foreach (idle[c]) begin
+      if (idle[c]) begin
+        wake_pend[c] = 1'b0;
+        idle_core_cycles++;
+      end else if (idle_prev[c]) begin
+        wake_pend[c] = 1'b1;
+        wake_requests++;
+      end
+      requesting[c] = wake_pend[c];
+      unblocked[c] = !requesting[c];
+      idle_prev[c] = idle[c];
+    end
+
+    // One grant per domain, round robin after the pointer, spaced by the stagger interval
+    for (int d = 0; d < MaxDomains; d++) begin
+      int granted = -1;
+      if (stagger_count[d] + 1 >= r.glob.stagger_interval) begin
+        for (int k = 1; k <= 4; k++) begin
+          int unsigned pos = (rr_ptr[d] + k) % 4;
+          if (requesting[4*d+pos]) begin
+            granted = pos;
+            break;
+          end
+        end
+      end
+      if (granted >= 0) begin
+        rr_ptr[d] = granted;
+        stagger_count[d] = 0;
+        unblocked[4*d+granted] = 1'b1;
+        wake_pend[4*d+granted] = 1'b0;
+        grants++;
+      end else if (stagger_count[d] < 65535) stagger_count[d]++;
+    end
+
+    foreach (s.core_out[c]) begin
+      int unsigned d = c / 4;
+      int unsigned target = 15;
+      int unsigned g = r.guard_cap[c];
+      int unsigned ri = r.glob.ramp_interval;
+      int unsigned lim = 15;
+
+      // Pins against the value loaded at the last edge
+      checks++;
+      if (s.core_out[c].dispatch != disp_t'(disp_next[c]))
+        error($sformatf("cycle %0d: core %0d dispatch %0d, model %0d (ramp %0d, count %0d, idle %0b, wake pending %0b)",
+                        s.cycle, c, s.core_out[c].dispatch, disp_next[c], ramp[c], count[c], idle[c], wake_pend[c]));
+
+      // Slow target, with a guard cap of 0 taken as 1
+      if (r.peak_thr[d]) begin
+        target = r.glob.throttle_level;
+        throttled++;
+      end
+      if (g == 0) begin
+        g = 1;
+        zero_cap++;
+      end
+      if (g < target) target = g;
+      if (idle[c] && r.glob.wake_level < target) target = r.glob.wake_level;
+
+      // Ramp step at this edge
+      if (!unblocked[c]) blocked++;
+      if (target < ramp[c]) begin
+        ramp[c] = target;
+        count[c] = 0;
+        drops++;
+      end else if (target == ramp[c] || !unblocked[c]) count[c] = 0;
+      else if (ri == 0) begin
+        ramp[c] = target;
+        count[c] = 0;
+        steps_up++;
+      end else if (count[c] + 1 >= ri) begin
+        ramp[c]++;
+        count[c] = 0;
+        steps_up++;
+      end else count[c]++;
+
+      // Droop limit of this cycle bounds the next pin value
+      if (droop != null) lim = droop.lim_prev[c];
+      if (lim < ramp[c]) droop_limited++;
+      disp_next[c] = (lim < ramp[c]) ? lim : ramp[c];
+    end
+  endfunction
+
+  virtual function void report();
+    $display("%s: %0d checks, %0d errors, %0d cycles, %0d ramp steps up, %0d drops, %0d throttled and %0d droop-limited core-cycles, %0d domain stretch checks",
+             name, checks, errors, cycles, steps_up, drops, throttled, droop_limited, dom_checks);
+    $display("%s: %0d idle core-cycles, %0d idle rises, %0d wake requests, %0d grants, %0d blocked core-cycles",
+             name, idle_core_cycles, idle_rises, wake_requests, grants, blocked);
+  endfunction
+endclass
+
+`endif
