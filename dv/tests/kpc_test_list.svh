@@ -62,4 +62,5 @@
 // Independent checks of the droop path, thermal protection and current limits
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(ind_lim_peak)
+`KPC_TEST(ind_therm_screen)
 `endif
