@@ -63,4 +63,6 @@
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(ind_lim_peak)
 `KPC_TEST(ind_therm_screen)
+`KPC_TEST(ind_droop_ramp)
 `endif
+`KPC_TEST(ind_droop_edge)
