@@ -64,5 +64,6 @@
 `KPC_TEST(ind_lim_peak)
 `KPC_TEST(ind_therm_screen)
 `KPC_TEST(ind_droop_ramp)
+`KPC_TEST(ind_lim_unknown_v)
 `endif
 `KPC_TEST(ind_droop_edge)
