@@ -21,6 +21,7 @@ typedef struct {
   logic      [MaxDomains-1:0] dom_stretch;
   disp_t                      guard_cap[MaxCores];
   temp_t                      temp[MaxCores];
+  pwr_t                       sust_pwr[MaxDomains];
   cur_t                       plat_cur_limit;
 } ind_probe_t;
 
@@ -53,6 +54,7 @@ class ind_capture;
       r.dom_stretch = p.dom_stretch;
       foreach (r.guard_cap[c]) r.guard_cap[c] = p.guard_cap[c];
       foreach (r.temp[c]) r.temp[c] = p.est_temp[c];
+      foreach (r.sust_pwr[d]) r.sust_pwr[d] = p.dom_sust_pwr[d];
       r.plat_cur_limit = env.vif.plat_cur_limit;
       rec[env.vif.cycle] = r;
 

@@ -1,4 +1,4 @@
-// Rail and socket peak-current checks, cycle by cycle from the estimate records
+// Peak-current flags, window currents and the sustained limit power, cycle by cycle
 
 `ifndef IND_LIM_MODEL_SVH
 `define IND_LIM_MODEL_SVH
@@ -36,6 +36,16 @@ class ind_lim_model extends kpc_ref_model;
   } win_cur_t;
   win_cur_t win_hist[$];
 
+  // Sustained limit as power, one domain converted per cycle from reset
+  typedef struct {
+    longint unsigned at;
+    int unsigned dom;
+    longint unsigned value;
+  } lim_pwr_t;
+  lim_pwr_t lim_pwr_q[$];
+  longint unsigned lim_pwr[MaxDomains];
+  longint unsigned since_reset = 0;
+
   bit seen_reset = 1'b0;
   bit in_reset = 1'b1;
 
@@ -43,6 +53,7 @@ class ind_lim_model extends kpc_ref_model;
   longint unsigned evals = 0, rail_sets = 0, rail_clears = 0, rail_holds = 0, vzero_evals = 0;
   longint unsigned sock_sets = 0, sock_clears = 0, sock_holds = 0, cycles = 0;
   longint unsigned rail_rises = 0, sock_rises = 0, max_sum = 0;
+  longint unsigned lim_pwr_changes = 0;
   bit last_rail[MaxDomains];
   bit last_sock = 1'b0;
 
@@ -65,6 +76,9 @@ class ind_lim_model extends kpc_ref_model;
     sock_flag_q.delete();
     sock_q.delete();
     win_hist.delete();
+    lim_pwr_q.delete();
+    foreach (lim_pwr[d]) lim_pwr[d] = 0;
+    since_reset = 0;
   endfunction
 
   // Window current of a domain that a register read sampled in cycle k shows
@@ -116,6 +130,27 @@ class ind_lim_model extends kpc_ref_model;
     if (!seen_reset) return;
     in_reset = 1'b0;
     cycles++;
+
+    // Limit power visible from two cycles after its conversion
+    while (lim_pwr_q.size() > 0 && lim_pwr_q[0].at <= s.cycle) begin
+      lim_pwr_t u = lim_pwr_q.pop_front();
+      if (lim_pwr[u.dom] != u.value) lim_pwr_changes++;
+      lim_pwr[u.dom] = u.value;
+    end
+    foreach (lim_pwr[d]) begin
+      checks++;
+      if (r.sust_pwr[d] != pwr_t'(lim_pwr[d]))
+        error($sformatf("cycle %0d: domain %0d sustained limit power %0d, model %0d", s.cycle, d, r.sust_pwr[d],
+                        lim_pwr[d]));
+    end
+    begin
+      lim_pwr_t u;
+      u.dom = since_reset % MaxDomains;
+      u.at = s.cycle + 2;
+      u.value = ((regs.get(dom_addr(u.dom, DomSustLimit)) & 16'hFFFF) * longint'(r.dom_state[u.dom].vcode) * 5242) >> 16;
+      lim_pwr_q.push_back(u);
+      since_reset++;
+    end
 
     // Socket evaluations reach cycle 3 and read the platform limit and hysteresis
     while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
@@ -213,6 +248,7 @@ class ind_lim_model extends kpc_ref_model;
     $display("%s: rail set %0d, clear %0d, hold %0d, %0d rises; socket set %0d, clear %0d, hold %0d, %0d rises, largest sum %0d",
              name, rail_sets, rail_clears, rail_holds, rail_rises, sock_sets, sock_clears, sock_holds, sock_rises,
              max_sum);
+    $display("%s: %0d changes of the sustained limit power", name, lim_pwr_changes);
   endfunction
 endclass
 

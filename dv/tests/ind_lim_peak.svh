@@ -52,6 +52,7 @@ class ind_lim_peak extends ind_test_base;
 
   task automatic run_windows(int unsigned n, string what);
     for (int unsigned i = 0; i < n; i += 4) begin
+      wr(dom_addr($urandom_range(0, MaxDomains - 1), DomSustLimit), ($urandom_range(0, 7) == 0) ? 16'hFFFF : $urandom_range(0, 3000));
       env.wait_cycles(4 * 400 - $urandom_range(0, 300));
       check_current($urandom_range(0, MaxDomains - 1));
     end
@@ -139,6 +140,7 @@ class ind_lim_peak extends ind_test_base;
           $sformatf("rail rule exercised too little: %0d sets, %0d clears", lim.rail_sets, lim.rail_clears));
     check(lim.sock_sets >= 20 && lim.sock_clears >= 20,
           $sformatf("socket rule exercised too little: %0d sets, %0d clears", lim.sock_sets, lim.sock_clears));
+    check(lim.lim_pwr_changes >= 40, $sformatf("sustained limit power changed only %0d times", lim.lim_pwr_changes));
     check(ramp.throttled >= 2000, $sformatf("dispatch pins checked in %0d throttled core-cycles",
                                                           ramp.throttled));
     check(lim.rail_holds >= 20, $sformatf("only %0d rail evaluations inside the hysteresis band", lim.rail_holds));
