@@ -443,6 +443,81 @@ module tb_cur_lim;
     if (peak_thr != '0) fail("directed: socket not cleared at the release limit");
   endtask
 
+  task automatic send_record(int core, int total);
+    next_inputs();
+    in.est_valid = 1;
+    in.est_core  = core;
+    in.est_total = total;
+    cycle_step();
+    in.est_valid = 0;
+  endtask
+
+  // Every core at one total, a record per cycle in core order
+  task automatic set_all_cores(int each);
+    for (int d = 0; d < ND; d++) set_domain_power(d, each);
+  endtask
+
+  // Socket projection after a low window, written from the specification.
+  // A window whose records rise evenly is over the limit long before its
+  // partial sum is, because that sum still holds the other domains' low
+  // currents. The projection has to throttle at the first such record.
+  task automatic directed_projection();
+    $display("phase: directed socket projection");
+    window_cycles = 400;
+    win_left = 1000000;
+    bucket_every = 1000;
+    in.est_valid = 0;
+    in.hyst = 64;
+    in.plat = 8000;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 200;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 65535;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+    end
+    do_reset(3);
+
+    // A core at 3200 power units and 1.0 V draws 200 current units, 6400 in all,
+    // and 16 power units more add one current unit
+    set_all_cores(3200);
+    idle(4);
+    if (peak_thr != '0) fail("projection: flag set by an even window at 6400");
+    win_left = 0;
+    idle(8);
+    win_left = 1000000;
+
+    // Core 0 at 50 units more projects to exactly 8000 and does not set
+    send_record(0, 4000);
+    idle(4);
+    if (peak_thr != '0) fail("projection: flag set by a projection of exactly the limit");
+
+    // Core 1 at 52 units more makes 102 from 2 records, projected to 6400 + 1632
+    send_record(1, 4032);
+    repeat (3) cycle_step();
+    if (peak_thr != '0) fail("projection: flag set before 4 cycles");
+    cycle_step();
+    if (peak_thr != '1)
+      fail("projection: 8032 projected from a sum of 6502 not throttled in 4 cycles");
+
+    // Every other core at 51 units more keeps the projection at 8032, the flag holds
+    for (int c = 2; c < NC; c++) send_record(c, 4016);
+    idle(4);
+    if (peak_thr != '1) fail("projection: flag released inside a rising window");
+    win_left = 0;
+    idle(8);
+    win_left = 1000000;
+
+    // Back to 3200: the first record projects to 6432, below the release limit
+    // 7936, but its sum 7982 is not, so only the second record clears
+    send_record(0, 3200);
+    idle(4);
+    if (peak_thr != '1) fail("projection: released while the sum 7982 is above 7936");
+    send_record(1, 3200);
+    idle(4);
+    if (peak_thr != '0) fail("projection: not released at sum 7930 and projection below 7936");
+  endtask
+
   initial begin
     model = new();
     in = new();
@@ -480,6 +555,8 @@ module tb_cur_lim;
 
     directed();
     directed_limit_power();
+
+    directed_projection();
     directed_sustained();
     directed_borrow();
     $display("progress: directed done, %0d errors", errors);
@@ -522,6 +599,8 @@ module tb_cur_lim;
              model.n_rail_clr, model.n_rail_hold, model.n_rail_vzero);
     $display("coverage: socket set %0d clear %0d, current saturated %0d", model.n_sock_set,
              model.n_sock_clr, model.n_cur_sat);
+    $display("coverage: socket set by the projection alone %0d, held by it alone %0d",
+             model.n_sock_proj_set, model.n_sock_proj_hold);
     $display("coverage: closes %0d restarts %0d full ring %0d active %0d cap_min %0d cap_max %0d",
              model.n_closes, model.n_restart, model.n_full_ring, model.n_active,
              model.n_cap_min, model.n_cap_max);
@@ -529,6 +608,7 @@ module tb_cur_lim;
              model.n_allow_limit, model.n_cap_limit);
     if (model.n_rail_set == 0 || model.n_rail_clr == 0 || model.n_rail_hold == 0 ||
         model.n_rail_vzero == 0 || model.n_sock_set == 0 || model.n_sock_clr == 0 ||
+        model.n_sock_proj_set == 0 || model.n_sock_proj_hold == 0 ||
         model.n_closes < 50 || model.n_restart < 2 || model.n_full_ring == 0 ||
         model.n_active == 0 || model.n_cap_min == 0 || model.n_cap_max == 0 ||
         model.n_cap_limit == 0 || model.n_allow_limit == 0)
