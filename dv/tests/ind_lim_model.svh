@@ -26,6 +26,8 @@ class ind_lim_model extends kpc_ref_model;
   typedef struct {
     longint unsigned at;
     longint unsigned sum;
+    longint unsigned base;
+    longint unsigned count;
   } sock_eval_t;
   sock_eval_t sock_q[$];
 
@@ -46,6 +48,10 @@ class ind_lim_model extends kpc_ref_model;
   longint unsigned lim_pwr[MaxDomains];
   longint unsigned since_reset = 0;
 
+  // Socket current of the last window and records since its strobe
+  longint unsigned win_base = 0;
+  longint unsigned win_records = 0;
+
   bit seen_reset = 1'b0;
   bit in_reset = 1'b1;
 
@@ -53,7 +59,7 @@ class ind_lim_model extends kpc_ref_model;
   longint unsigned evals = 0, rail_sets = 0, rail_clears = 0, rail_holds = 0, vzero_evals = 0;
   longint unsigned sock_sets = 0, sock_clears = 0, sock_holds = 0, cycles = 0;
   longint unsigned rail_rises = 0, sock_rises = 0, max_sum = 0;
-  longint unsigned lim_pwr_changes = 0;
+  longint unsigned lim_pwr_changes = 0, proj_sets = 0, proj_holds = 0;
   bit last_rail[MaxDomains];
   bit last_sock = 1'b0;
 
@@ -79,6 +85,8 @@ class ind_lim_model extends kpc_ref_model;
     lim_pwr_q.delete();
     foreach (lim_pwr[d]) lim_pwr[d] = 0;
     since_reset = 0;
+    win_base = 0;
+    win_records = 0;
   endfunction
 
   // Window current of a domain that a register read sampled in cycle k shows
@@ -158,13 +166,21 @@ class ind_lim_model extends kpc_ref_model;
       longint unsigned lim = r.plat_cur_limit;
       longint unsigned hy = r.glob.peak_hyst;
       longint unsigned rel = (lim > hy) ? lim - hy : 0;
-      if (e.sum > lim) begin
+      // Projection of the window from its first records, compared without a divide
+      longint proj_d = 32 * (longint'(e.sum) - longint'(e.base));
+      bit proj_over = proj_d > longint'(e.count) * (longint'(lim) - longint'(e.base));
+      bit proj_low = proj_d <= longint'(e.count) * (longint'(rel) - longint'(e.base));
+      if (e.sum > lim || proj_over) begin
         push_flag(s.cycle + 1, -1, 1'b1);
         sock_sets++;
-      end else if (e.sum <= rel) begin
+        if (e.sum <= lim) proj_sets++;
+      end else if (e.sum <= rel && proj_low) begin
         push_flag(s.cycle + 1, -1, 1'b0);
         sock_clears++;
-      end else sock_holds++;
+      end else begin
+        sock_holds++;
+        if (e.sum <= rel) proj_holds++;
+      end
     end
 
     // Flags loaded at the edges before this cycle
@@ -226,8 +242,11 @@ class ind_lim_model extends kpc_ref_model;
       if (sum > max_sum) max_sum = sum;
       begin
         sock_eval_t e;
+        win_records++;
         e.at = s.cycle + 3;
         e.sum = sum;
+        e.base = win_base;
+        e.count = (win_records > 32) ? 32 : win_records;
         sock_q.push_back(e);
       end
     end
@@ -238,6 +257,9 @@ class ind_lim_model extends kpc_ref_model;
       w.strobe = s.cycle;
       foreach (cur[d]) w.cur[d] = cur[d];
       win_hist.push_back(w);
+      win_base = 0;
+      foreach (cur[d]) win_base += cur[d];
+      win_records = 0;
       if (win_hist.size() > 8) void'(win_hist.pop_front());
     end
   endfunction
@@ -248,7 +270,8 @@ class ind_lim_model extends kpc_ref_model;
     $display("%s: rail set %0d, clear %0d, hold %0d, %0d rises; socket set %0d, clear %0d, hold %0d, %0d rises, largest sum %0d",
              name, rail_sets, rail_clears, rail_holds, rail_rises, sock_sets, sock_clears, sock_holds, sock_rises,
              max_sum);
-    $display("%s: %0d changes of the sustained limit power", name, lim_pwr_changes);
+    $display("%s: %0d socket sets by the projection alone, %0d holds by the projection alone, %0d changes of the sustained limit power",
+             name, proj_sets, proj_holds, lim_pwr_changes);
   endfunction
 endclass
 
