@@ -1,4 +1,4 @@
-// Independent checks: probe capture and shared test steps
+// Independent-check probe capture
 
 `ifndef IND_COMMON_SVH
 `define IND_COMMON_SVH

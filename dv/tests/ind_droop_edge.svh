@@ -1,4 +1,4 @@
-// Threshold extremes, droop_en cleared during a droop and a standing level-0 limit
+// Droop threshold extremes and enable
 
 class ind_droop_edge extends kpc_droop_base;
   function new(kpc_env env);

@@ -1,4 +1,4 @@
-// Dispatch ramp limiter under droop limits and peak throttle, every cycle at the pins
+// Dispatch ramp under droop and throttle
 
 `include "ind_common.svh"
 `include "ind_lim_model.svh"

@@ -1,4 +1,4 @@
-// Peak-current flags, window currents and the sustained limit power, cycle by cycle
+// Current-limit cycle model
 
 `ifndef IND_LIM_MODEL_SVH
 `define IND_LIM_MODEL_SVH

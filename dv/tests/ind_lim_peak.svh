@@ -1,4 +1,4 @@
-// Rail and socket peak-current flags against an independent model, every cycle
+// Peak-current flags every cycle
 
 `include "ind_common.svh"
 `include "ind_lim_model.svh"

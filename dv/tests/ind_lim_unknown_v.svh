@@ -1,4 +1,4 @@
-// Peak throttle before the sequencer has reported any rail voltage
+// Peak throttle before any rail voltage
 
 class ind_lim_unknown_v extends kpc_test_base;
   int unsigned raised_cycles = 0;

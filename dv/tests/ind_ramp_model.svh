@@ -1,4 +1,4 @@
-// Dispatch ramp limiter with idle flags and wake stagger, checked at the core pins from reset
+// Dispatch ramp cycle model
 
 `ifndef IND_RAMP_MODEL_SVH
 `define IND_RAMP_MODEL_SVH
@@ -27,10 +27,6 @@ class ind_ramp_model extends kpc_ref_model;
   int unsigned stagger_count[MaxDomains];
   int unsigned rr_ptr[MaxDomains];
 
-  // Checking from reset, or from the first quiet cycle with idle flags assumed clear (+IND_RAMP_ARM)
-  bit from_reset = 1'b1;
-  bit armed = 1'b1;
-
   bit seen_reset = 1'b0;
   bit in_reset = 1'b1;
 
@@ -43,10 +39,6 @@ class ind_ramp_model extends kpc_ref_model;
     super.new("ind_ramp_model");
     this.cap = cap;
     this.droop = droop;
-    if ($test$plusargs("IND_RAMP_ARM")) begin
-      from_reset = 1'b0;
-      armed = 1'b0;
-    end
     reset_state();
   endfunction
 
@@ -116,17 +108,6 @@ class ind_ramp_model extends kpc_ref_model;
                         s.core_out[4*d+2].stretch, s.core_out[4*d+3].stretch));
     end
 
-    // Without the idle model, start at a cycle with every pin at 15 and no slow limit
-    if (!armed) begin
-      bit quiet = (r.peak_thr == '0);
-      foreach (s.core_out[c]) if (s.core_out[c].dispatch != 4'd15 || r.guard_cap[c] != 4'd15) quiet = 1'b0;
-      if (droop != null) foreach (droop.lim_prev[c]) if (droop.lim_prev[c] != 15) quiet = 1'b0;
-      if (r.glob.idle_thr != 0) quiet = 1'b0;
-      if (!quiet) return;
-      armed = 1'b1;
-      reset_state();
-      info($sformatf("armed at cycle %0d", s.cycle));
-    end
     cycles++;
 
     // Lowest pin limit over each core's measured window, the strobe cycle in both windows
@@ -151,9 +132,8 @@ class ind_ramp_model extends kpc_ref_model;
       bit found;
       int unsigned lw = taken_lw(c, g, found);
       bit now_idle = (longint'(r.est.dyn) * 15 < longint'(rt.glob.idle_thr) * lw);
-      if (!found && from_reset) error($sformatf("cycle %0d: record of core %0d with no strobe before its grant", s.cycle, c));
+      if (!found) error($sformatf("cycle %0d: record of core %0d with no strobe before its grant", s.cycle, c));
       if (!rt.valid) error($sformatf("cycle %0d: no probe record for cycle %0d", s.cycle, s.cycle - 2));
-      if (!from_reset) now_idle = 1'b0;
       if (now_idle && !idle[c]) idle_rises++;
       idle[c] = now_idle;
     end

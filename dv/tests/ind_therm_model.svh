@@ -1,4 +1,4 @@
-// Sensor screening, stuck rule and PROCHOT filter, checked at the domain outputs every cycle
+// Thermal screening cycle model
 
 `ifndef IND_THERM_MODEL_SVH
 `define IND_THERM_MODEL_SVH

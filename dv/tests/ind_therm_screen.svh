@@ -1,4 +1,4 @@
-// Sensor screening, stuck rule and PROCHOT filter against an independent model, every cycle
+// Thermal screening every cycle
 
 `include "ind_common.svh"
 `include "ind_therm_model.svh"
