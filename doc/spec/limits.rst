@@ -138,10 +138,19 @@ it holds. The rail flag of ``d`` changes only at evaluations of ``d``. A
 change of a limit, of ``peak_hyst`` or of the voltage code takes effect at
 the next record of the domain.
 
-A domain whose voltage code is 0 has no known voltage. Its evaluations
-neither set nor clear the flag, so after reset the flag stays 0 until the
-sequencer reports a voltage. If the release limit is 0, only an evaluation
-with ``P = 0`` clears the flag.
+The voltage code reads 255 from reset until the sequencer's first voltage
+acknowledge, and for as long as DVFS stays off. The rail check evaluates
+this code like any other, as 1.275 V, so the flag can rise at the first
+record after reset. The unit cannot tell the reset value from an
+acknowledged code 255, and skipping it would leave the rail unguarded at its
+highest voltage. At code 255 the check is the least strict of the code
+range, because the current it forms is the lowest that the power allows. If
+your rails boot below 1.275 V, lower PEAK_LIMIT by the ratio of the boot
+voltage to 1.275 V until DVFS is enabled.
+
+Code 0 stands for no voltage. Evaluations at code 0 neither set nor clear
+the rail flag. If the release limit is 0, only an evaluation with ``P = 0``
+clears the flag.
 
 The result of the evaluation started in cycle 0 is visible on
 ``peak_thr_o[d]`` from cycle 4 on (4 register stages). Records can arrive
@@ -180,7 +189,7 @@ the window currents).
      - The number of records on ``est_i`` in cycles ``s+1`` to 0, this
        record included, but at most 32 (the number of cores)
    * - Projection ``E``
-     - ``B + (S - B) * 32 / n``, exact and signed
+     - ``B + (S - B) * 32 / max(n, 8)``, exact and signed
    * - Limit ``L``
      - ``plat_cur_limit_i`` in cycle 3
    * - Release limit ``M``
@@ -206,18 +215,29 @@ and ``S`` replaces one domain's current at a time. After a throttled
 window, ``S`` still holds the low currents of the domains that have not
 reported yet, so a window that ends just over the limit crosses it only at
 one of its last records. By then the cores have ramped back up for a good
-part of the next window, which can end over the limit as well. ``E`` crosses the limit as soon as the
-first records show the rise. The unit compares ``32 * (S - B)`` with
-``n * (L - B)`` and with ``n * (M - B)``, so no divider is needed.
+part of the next window, which can end over the limit as well. ``E``
+crosses the limit as soon as the first records show the rise. The unit
+compares ``32 * (S - B)`` with ``max(n, 8) * (L - B)`` and with
+``max(n, 8) * (M - B)``, so no divider is needed.
+
+Until eight records of the window have come in, ``E`` counts the missing
+ones among the first eight as unchanged, so a record moves ``E`` by at most
+4 times its change of ``S``. Without the floor, one record would move ``E``
+by 32 times its change, and with ``plat_cur_limit_i`` at 65535, the value a
+platform uses for no limit, one core waking to more than 32 A at the start
+of a window would throttle every domain. With the floor, the projection
+alone throttles only when the first eight records, two domains' worth, raise
+``S`` by more than a quarter of ``L - B``. From a base of 0 at a limit of
+65535 that is 16,384 units (256 A).
 
 When ``n`` reaches 32, ``E`` equals ``S`` and the rule is the plain
 compare of ``S``. Because ``E`` only adds a reason to set and a condition
 to clear, every evaluation with ``S > L`` sets the flag and no evaluation
 with ``S > M`` clears it. The price is throttling that ``S`` alone would
-not cause. A single record moves ``E`` by 32 times its change of ``S``, so
-a rise in the first records of a window that the later records do not
-repeat throttles every domain until enough records have come in to bring
-``E`` down to ``M``.
+not cause. From the eighth record on, ``E`` weighs the window's change of
+``S`` by ``32 / n``, so a rise in the early records of a window that the
+later records do not repeat throttles every domain until enough records
+have come in to bring ``E`` down to ``M``.
 
 Let cycle ``s`` be a cycle in which ``tick_i.window`` is high. The window
 current ``Cw[d]`` of the window that ends at ``s`` is ``C[d]`` after every

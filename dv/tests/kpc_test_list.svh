@@ -67,3 +67,10 @@
 `KPC_TEST(ind_lim_unknown_v)
 `endif
 `KPC_TEST(ind_droop_edge)
+// Independent checks of estimation, PI loops, sequencing and the first allocation
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_alloc_first_period)
+`KPC_TEST(ind_est_exact)
+`KPC_TEST(ind_pi_guard)
+`KPC_TEST(ind_seq_rules)
+`endif
