@@ -166,7 +166,7 @@ class ind_lim_model extends kpc_ref_model;
       longint unsigned lim = r.plat_cur_limit;
       longint unsigned hy = r.glob.peak_hyst;
       longint unsigned rel = (lim > hy) ? lim - hy : 0;
-      // Projection of the window from its first records, compared without a divide
+      // Projection of the window from its first records (at least eight), compared without a divide
       longint proj_d = 32 * (longint'(e.sum) - longint'(e.base));
       bit proj_over = proj_d > longint'(e.count) * (longint'(lim) - longint'(e.base));
       bit proj_low = proj_d <= longint'(e.count) * (longint'(rel) - longint'(e.base));
@@ -246,7 +246,7 @@ class ind_lim_model extends kpc_ref_model;
         e.at = s.cycle + 3;
         e.sum = sum;
         e.base = win_base;
-        e.count = (win_records > 32) ? 32 : win_records;
+        e.count = (win_records > 32) ? 32 : ((win_records < 8) ? 8 : win_records);
         sock_q.push_back(e);
       end
     end
