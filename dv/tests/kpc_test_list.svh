@@ -59,6 +59,14 @@
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(cov_alloc_policy)
 `endif
+// Independent checks of the droop path, thermal protection and current limits
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_lim_peak)
+`KPC_TEST(ind_therm_screen)
+`KPC_TEST(ind_droop_ramp)
+`KPC_TEST(ind_lim_unknown_v)
+`endif
+`KPC_TEST(ind_droop_edge)
 // Independent checks of estimation, PI loops, sequencing and the first allocation
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(ind_alloc_first_period)
