@@ -284,7 +284,9 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        under random traffic and sustained load, seeds 1 to 8),
        ``dv/unit/cur_lim`` (projection at and after the eighth record, a rail
        waking at platform limit 65535, the rail check at the reset code 255,
-       three random seeds against the unit model)
+       three random seeds against the unit model), ``ind_lim_peak`` (rail and
+       socket flags, projection included, against an independent model in
+       every cycle)
    * - R-9
      - Medium
      - With fewer than eight partitions built, a map entry naming a
@@ -337,4 +339,6 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        reset, then the voltage halved and the limit doubled 8 cycles before a
        strobe), the limit-power case and per-cycle model check of
        ``dv/unit/cur_lim``, assertion ``a_limit_power_steady``,
-       ``slow_sustained``, ``slow_sust_tenant``, ``pwr_alloc_domain_cap``
+       ``ind_lim_peak`` (the limit power against an independent model in
+       every cycle), ``slow_sustained``, ``slow_sust_tenant``,
+       ``pwr_alloc_domain_cap``

@@ -47,9 +47,11 @@ testbench models.
   frequency raise, a floor clock handshake beside an open voltage handshake,
   resynchronization after reset, and an active copy of the V/F table that is
   switched at enable only after every rail has been raised to it.
-- Peak rail and socket current limits formed in one pipeline, sustained
-  current limit with a 64-bucket ring in one RAM macro and a per-bucket
-  allowance never above the limit, thermal warn and trip with hysteresis,
+- Peak rail and socket current limits formed in one pipeline, the socket
+  current also projected from a window's first records, sustained current
+  limit with a 64-bucket ring in one RAM macro, a per-bucket allowance never
+  above the limit and the limit converted to power at the present voltage
+  from reset on, thermal warn and trip with hysteresis,
   stuck and out-of-range sensor screening, filtered PROCHOT.
 - AXI4-Lite register file with requester IDs, partition firewall, shadowed
   mode registers, timebase, 48-bit energy, residency counters and a level
@@ -96,13 +98,15 @@ make lint test elab coverage formal mutants
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the line, branch and cover-group data of the runs of `make test` (rerunning only runs whose data are stale), reports per file, per unit and in total, and fails below 90% or on a cover bin with no hit that `dv/coverage/exclusions.txt` does not list with a reason. Report in `build/coverage/report.txt` |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst`, then the same properties as SVA in Verilator |
-| `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to its own copy of the tree and run against its catching test |
+| `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to its own copy of the tree, built without coverage, and run against its catching tests in table order up to the first kill |
 | `make synth` | Full-size synthesis with the OpenROAD flow on ASAP7, a slow-corner timing report and cells, flops and area per unit (not in CI) |
-| `make pnr` | Layout of the reduced top unit by unit with the OpenROAD flow, checked for routing, router DRC and setup and hold slack at WC and BC (not in CI) |
+| `make pnr` | Layout of the reduced top unit by unit with the OpenROAD flow, `PNR_JOBS` units at a time on `PNR_CORES` threads each, checked for routing, router DRC and setup and hold slack at WC and BC (not in CI) |
 | `make gate` | The reduced top's synthesized netlist in Icarus with the ASAP7 cell models, from X through reset; fails on any unknown control output (not in CI) |
 | `make gate-smoke` | The same netlist: identification and register reads over AXI and a droop step on core 0 (not in CI) |
+| `make gate-throttle` | The same netlist for 40,330 cycles: a droop step in the stretch action, the throttle action written to MODE taking over at the first period boundary, then a droop step on core 0 and its paced release in the throttle action. Fails on a wrong dispatch or stretch value or edge, an unknown control output or the cycle watchdog (not in CI, about 80 CPU-minutes) |
 
-`.ci/run` installs ccache and the Python packages and runs the test command.
+`.ci/run` installs ccache and the Python packages, runs the test command and
+prints the wall and CPU time of each stage.
 Tests that are known to fail are listed in `dv/tests/known_failures.txt`
 (by name, or by name and seed); they still run and are reported as XFAIL.
 
@@ -127,9 +131,16 @@ reset timebase unless the test says otherwise.
 | Estimation against the NumPy model | below 0.5% of full scale | 0.0037% of full scale worst, table corners included | `make test` (`pwr_est_trace`, `dv/scripts/est_numpy.py`) |
 | Estimates after simultaneous strobes of all 32 cores | within 140 cycles | 136 cycles worst, no overrun at one strobe per 160 cycles | `make test-top` (`pwr_est_latency`) |
 | Idle core held at wake level 2 | leaves idle | back at 15 slots after 1,715 cycles (bound 2,228), wake level 0 refused | `make test-top` (`kpc_idle_wake`) |
+| Guarantee in the first allocations after reset | kept up to max(CAP_MAX, sustained limit power) | kept in all 4 allocations before the first caps and the 3 after, both seeds | `make test-top` (`ind_alloc_first_period`) |
+| Estimator against a cycle model of the specification | exact | 0 mismatches in 15,846 and 15,818 records compared bit for bit, with idle flags, overwrite pulses, 381 window sums and 15 period averages per seed | `make test-top` (`ind_est_exact`) |
+| Sequencer launches against the decision rules | first matching rule in every cycle | 0 mismatches in 1,091,000 and 1,122,848 domain decisions, every rule reached | `make test-top` (`ind_seq_rules`) |
+| Budget guard caps and PI busy against a cycle model | exact | 0 mismatches over 100,865 cycles of 32 cores per seed | `make test-top` (`ind_pi_guard`) |
+| Peak-current flags, domain currents and sustained limit power against an independent cycle model | as the current-limit rules state | exact in every cycle, 0 mismatches over 15,718 rail evaluations in 2 seeds | `make test-top` (`ind_lim_peak`) |
+| Dispatch pins against an independent ramp, idle and wake-stagger model | as the droop and ramp rules state | exact in every cycle from reset, 0 mismatches, 311 wake grants | `make test-top` (`ind_droop_ramp`, `ind_lim_peak`) |
+| Sensor screening, stuck rule, masks and PROCHOT filter against an independent model | as the thermal rules state | exact in every cycle, 0 mismatches, 130,532 screenings, 385 PROCHOT changes | `make test-top` (`ind_therm_screen`) |
 | Sustained limit budget cap | set once per bucket from the ring headroom, never above the limit | exact against the model every cycle | `make test-top` (`slow_sustained`) |
-| Peak current, rails | never over the peak limit two windows in a row | never | `make test-top` (`slow_peak_current`, seeds 1 to 4) |
-| Peak current, socket | never over the platform limit two windows in a row | never in seeds 1, 3 and 4; once in seed 2 (1 pair of 30 over-limit windows), a known failure | `make test-top` (`slow_peak_current`) |
+| Peak current, rails | never over the peak limit two windows in a row | never, 163 to 176 domain-windows over the limit per seed | `make test-top` (`slow_peak_current`, seeds 1 to 8) |
+| Peak current, socket | never over the platform limit two windows in a row | never, 29 or 30 over-limit windows per seed | `make test-top` (`slow_peak_current`, seeds 1 to 8) |
 | Peak throttle | within one window plus 4 cycles | by the end of the violating window | `make test-top` (`slow_peak_current`) |
 | Thermal trip to the floor ratio | within one control period (40,000 cycles) | 104 to 109 cycles | `make test-top` (`slow_thermal_trip`) |
 | Stuck sensor at a load step | healthy sensor never faulted | no fault; frozen sensor faulted after 10.2 buckets | `make test-top` (`slow_stuck_step`) |
@@ -139,7 +150,7 @@ reset timebase unless the test says otherwise.
 | Line coverage | 90% | 99.1% (631 of 637 points), every unit 95% or more, 22 points excluded with reasons | `make coverage` |
 | Branch coverage | 90% | 98.4% (930 of 945), every unit 95.3% or more | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with reasons, 0 survivors | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +859.1 ps worst setup slack (current limiter, sustained cap path), 0 of 85,306 endpoints violating, 391,797 cells | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
@@ -148,16 +159,17 @@ jobs ran at low priority: 23 minutes of tests, 10 of formal and 31 of mutants.
 
 ### Formal
 
-Results of `make formal`, details in `doc/formal.rst`. CPU times are from one
-run on the shared build machine.
+Results of `make formal`, details in `doc/formal.rst`. CPU times are from
+runs on the shared build machine at a load of 21 to 31; under a heavier load
+the same tasks took up to ten times the CPU time.
 
 | Property | Size | Result | CPU |
 | --- | --- | --- | --- |
-| Sequencer ordering: voltage before a frequency raise, rail never below the active table's minimum of the locked (and requested) ratio in every cycle with table writes between disable and enable free, four-phase order | 1 domain, full V/F table | proved, k-induction at k = 4 | 270 s |
-| The same | 2 domains | proved, k-induction at k = 4 | 419 s |
-| Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 12 s |
-| Allocator stages: search grants within the budget and equal to the claims when they fit, core parts within partition budgets, domain budgets within their bound | 2 partitions, 2 cores, 1 domain | proved, k-induction at k = 4 | 25 s |
-| Whole allocator: partition budgets plus the unmapped reservation within L, every guarantee when the floor claims fit, core budgets within partition budgets and the domain bound, cores outside every partition at 0, map unconstrained | 2 partitions by 2 cores, stages as proved contracts | proved, k-induction at k = 1 in four tasks | 386 s |
+| Sequencer ordering: voltage before a frequency raise, rail never below the active table's minimum of the locked (and requested) ratio in every cycle with table writes between disable and enable free, four-phase order | 1 domain, full V/F table | proved, k-induction at k = 3 | 268 s |
+| The same | 2 domains | proved, k-induction at k = 4 | 430 s |
+| Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 11 s |
+| Allocator stages: search grants within the budget and equal to the claims when they fit, core parts within partition budgets, domain budgets within their bound | 2 partitions, 2 cores, 1 domain | proved, k-induction at k = 4 | 39 s |
+| Whole allocator: partition budgets plus the unmapped reservation within L, every guarantee when the floor claims fit, core budgets within partition budgets and the domain bound, cores outside every partition at 0, map unconstrained | 2 partitions by 2 cores, stages as proved contracts | proved, k-induction at k = 1 in four tasks | about 330 s (phases 54, serial 144, surplus 113, prove 18) |
 
 ### Area
 
