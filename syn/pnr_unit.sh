@@ -18,16 +18,27 @@ flow_make=(make -f "$FLOW_HOME/Makefile" --no-print-directory
   KPC_RTL_DIR="$out/rtl_snapshot" KPC_LAYOUT=1 SYNTH_NETLIST_FILES="$dir/$unit.v"
   NUM_CORES="$num_cores")
 
-rm -rf "$dir"
-mkdir -p "$flow_dir"
 stop() {
   echo "pnr $unit: FAILED, $1" | tee -a "$check_log"
   exit 1
 }
 
+# With KPC_PNR_RESUME=1, continue a stopped run from its last finished step
+resume=0
+if [ "${KPC_PNR_RESUME:-0}" = 1 ] && [ -s "$dir/$unit.v" ] && [ -d "$flow_dir" ]; then
+  resume=1
+  rm -f "$check_log"
+  echo "pnr $unit: resuming the flow in $flow_dir"
+else
+  rm -rf "$dir"
+  mkdir -p "$flow_dir"
+fi
+
 # Take the unit as pnr.sh cut it out of the synthesized top, or cut it here
 cut=$out/cut/$unit.v
-if [ -s "$cut" ]; then
+if [ $resume = 1 ]; then
+  :
+elif [ -s "$cut" ]; then
   echo "pnr $unit: taking $cut"
   cp "$cut" "$dir/$unit.v"
 else
@@ -51,7 +62,8 @@ fi
 # Floorplan to final report
 echo "pnr $unit: running the flow on $num_cores cores, log in $dir/flow.log"
 start=$(date +%s)
-(cd "$flow_dir" && "${flow_make[@]}" all) > "$dir/flow.log" 2>&1
+[ $resume = 1 ] || : > "$dir/flow.log"
+(cd "$flow_dir" && "${flow_make[@]}" all) >> "$dir/flow.log" 2>&1
 flow_rc=$?
 elapsed=$(($(date +%s) - start))
 echo "pnr $unit: flow ended with exit code $flow_rc after $elapsed s" | tee "$dir/time.log"

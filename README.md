@@ -262,50 +262,61 @@ gives the missed socket-current target.
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-- `make pnr` does not pass. Five units are laid out clean at both corners.
-  The allocator stops at clock-tree hold repair after two attempts (best hold
-  slack +4.72 ps, then the flow's buffer limit while it repairs towards its
-  15 ps margin), and the sustained current limit and telemetry stop the same
-  way. The sequencer FSM was stopped in detailed route, and the rail current
-  limit, PI loops, estimator and configuration unit have no finished layout. The whole top at its smallest
-  legal size is 138,672 cells, beyond what the flow routes here.
-- Under sustained load with every rail below its own limit, the socket
-  current exceeded the platform current limit in one pair of consecutive
-  windows out of 30 over-limit windows (`slow_peak_current` seed 2, a known
-  failure), although each over-limit window is throttled by its end.
-- The whole of `.ci/run` is expected to take well over an hour on a 2-core
-  machine, against a target of under an hour. `make test` with coverage took
-  44 CPU-minutes and `make formal` about 23, and the mutant stage rebuilds the
-  coverage-instrumented top-level testbench for each top-level row, whose
-  largest generated C++ file changes with any RTL change.
+@PNR_ITEM@
+- The whole of `.ci/run` is estimated at about 90 minutes on a 2-core
+  machine, against a target of under an hour, from CPU times measured stage
+  by stage on the shared build machine. No run pinned to 2 cores was made.
+  `make test` with coverage took 67 CPU-minutes, of which 34 were in the unit
+  testbenches, 11 in the coverage build of the top-level testbench and 21 in
+  the top-level runs. The proofs of `make formal` take about 21 CPU-minutes
+  and the mutant stage an estimated 84. A top-level mutant row whose fault
+  changes the model's variables still rebuilds the whole testbench, and each
+  unit row rebuilds its unit testbench at every size.
+- The socket check throttles every domain when the early records of a window
+  rise by more than the rest of the window. From the eighth record on, a rise
+  of a quarter of the headroom to the platform limit is enough, 16,384 units
+  (256 A) at a limit of 65535 and a base of 0. No test measures how often
+  this happens under realistic traffic.
+- Until the first voltage acknowledge, and for as long as DVFS stays off, the
+  rail check takes the voltage as 1.275 V (code 255). It therefore
+  underestimates the current of a rail that boots lower unless PEAK_LIMIT is
+  lowered by the ratio of the boot voltage to 1.275 V.
+- The sustained cap is set once per bucket. After the domain voltage falls
+  within a bucket, the cap can lie above the new limit power for the rest of
+  the bucket, so the rail can draw above its sustained current until the next
+  bucket. The ring counts that current and lowers the following allowances.
 - The design is 391,797 cells, about four times the architecture's estimate
   of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work of
-  this release was offset by the review fixes; see Area.
+  this release was offset by the review fixes; see Area. The figure predates
+  the socket projection and the sustained-limit power refresh, and `make
+  synth` was not rerun after them.
 - The telemetry counter array (exactly 4,096 bits) is on flops at every size,
   about 21,000 cells, because `kpc_ram_sp` maps only arrays over 4,096 bits
   to a macro. The layout size has one domain, so no layout places the
   sustained-ring macro.
-- Mutants M15 and M21 are waived (reasons in `dv/mutants/waivers.txt`). M21
-  is equivalent in Verilator only, because Verilator maps an out-of-range
-  write onto element 0. M15 acts only on a period boundary while the
-  allocator is busy, which the specification excludes; no equivalence proof
-  was run for it.
+- Mutant M21 is waived (reason in `dv/mutants/waivers.txt`). It is
+  equivalent in Verilator only, because Verilator maps an out-of-range write
+  onto element 0. M15 is proved equivalent at 4 partitions by 4 cores, where
+  a core-stage sweep takes one beat. Its invariants do not hold for the
+  two-beat sweeps of 8 or more cores, and the proof was not run at that size.
 - Verilator 5.052 does not count the line points of if-chain arms that return
   from a function, so the firewall and clamp functions show a few missed line
   points, and saturation, negative-difference and age-saturation branches of
   the allocator, current limiter, PI, sequencer and telemetry are not reached
   by any test.
-- The sustained-limit power that keeps guaranteed parts whole is 0 until the
-  first cap of the domain is computed, so in the first bucket after reset a
-  domain cap can still cut guaranteed parts.
-- `make gate-smoke` applies its droop step in the reset stretch action,
-  because a new action takes effect at the first period boundary (cycle
-  39,999), hours away at the Icarus speed of the netlist. The throttle
-  action is not exercised at gate level.
+- `make gate-throttle` takes about 80 CPU-minutes, because a new droop action
+  takes effect only at the first period boundary, 40,000 cycles after reset,
+  and the timebase registers are shadowed as well, so the first period cannot
+  be made shorter. The both action, an action change during a droop and more
+  than one domain are not exercised at gate level.
 - `make synth` times data pins only. Recovery and removal checks and the
   paths from the synchronized reset, which also gates the AXI readies, are
   left to the layout flow, because the reset net is unbuffered before
   placement. Hold is not checked before clock tree synthesis.
+- slang with `-Werror` on the layout top (one domain) reports four shift
+  counts at or above the operand width in `kpc_alloc_dom`. The result of
+  those shifts is 0, the only domain, as intended, and `make lint` at full
+  size is clean.
 - After a reset each domain waits until the regulator and clock acknowledges
   have been low for HS_TIMEOUT cycles before its first handshake, so a peer
   that completes a request cut by the reset is not taken for the new one. A
@@ -314,5 +325,13 @@ missed target or a weakness found by a test, a probe or reasoning.
   abandon a request whose req falls first.
 - The unit testbenches of the current limiter, thermal unit, PI loops,
   sequencer, droop path and estimator were written with their models by the
-  designers of those units, not by an independent verifier. The top-level
-  tests and the reference model are independent.
+  designers of those units. The `ind_` top-level tests check the estimator,
+  the PI loops with the budget guard, the sequencer's decision rules, the
+  droop path, ramp limiter, thermal unit and current limits against
+  independent cycle models. Not checked independently: a budget-guard cap of
+  0, the droop event counter, a reset during an active droop, strobes during
+  reset, buckets shorter than 312 cycles, an idle window with a dispatch limit
+  of 0, voltage code 0, a capping-off strobe or an allocation that ends while
+  the PI loops are busy.
+- The current-limit unit testbench repeats the set-up of its directed cases
+  instead of sharing one helper.
