@@ -44,7 +44,7 @@ The CPU times below were measured on the shared 8-core build machine under a
 load of 32 to 48, each task in a run of its own with a raised timeout. Under
 such a load a task takes several times the CPU time it takes on a quiet
 machine (``kpc_alloc`` ``prove`` took 17 s of CPU at a load of about 10 and
-199 s here), so only times measured in the same session compare. The
+199 s here), so only times measured in the same run compare. The
 "before" column is the engine and depth each task had before the run-time
 work, the "after" column the present ones, and a dash means that the task
 did not change. The only change is the depth of the one-domain sequencer
@@ -172,7 +172,7 @@ load, which looked like a gain over the 344 s and 160 s of yices, but the
 quieter run above showed yices faster on ``phases`` and level on
 ``surplus``, so both stay on yices. Task
 ``prove2`` also closes at depth 3, in 403 s against 417 s at depth 4 in the
-same session, too small a difference to change it. In a run under a load of
+same run, too small a difference to change it. In a run under a load of
 45 it was stopped at 1,800 s of wall time after 491 s of CPU. On a free core
 it needs 450 to 540 s, which is why the default ``FORMAL_TIMEOUT`` is 900 s.
 

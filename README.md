@@ -147,15 +147,16 @@ reset timebase unless the test says otherwise.
 | PROCHOT during a raise, silent regulator | floor reached | 159 cycles (bound from the specification 315) | `make test-top` (`slow_floor_silent_vr`) |
 | Voltage never below the V/F minimum | every cycle | 0 violations, monitor armed in every cycle including table changes between disable and enable | `make test-top` (`slow_dvfs_storm`, `slow_vf_reenable`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
-| Line coverage | 90% | 99.1% (631 of 637 points), every unit 95% or more, 22 points excluded with reasons | `make coverage` |
-| Branch coverage | 90% | 98.4% (930 of 945), every unit 95.3% or more | `make coverage` |
+| Line coverage | 90% | 99.2% (637 of 642 points), every unit 95% or more, 22 points excluded with reasons | `make coverage` |
+| Branch coverage | 90% | 98.4% (950 of 965), every unit 95.8% or more | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +859.1 ps worst setup slack (current limiter, sustained cap path), 0 of 85,306 endpoints violating, 391,797 cells | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
-clean clone in 65 minutes on the 8-core build machine while other layout
-jobs ran at low priority: 23 minutes of tests, 10 of formal and 31 of mutants.
+clean clone in 84 minutes and 12,567 CPU-seconds on the 8-core build machine
+while layout jobs shared it: 31 minutes of tests (3,518 CPU-seconds), 11 of
+formal (1,286) and 41 of mutants (7,726).
 
 ### Formal
 
@@ -221,57 +222,96 @@ estimate of 100,000. What stays large, and why:
 ### Layout
 
 The whole top at its smallest legal size (2 cores, 1 domain, 1 partition, 1
-event, `syn/kpc_top_pnr.sv`) synthesizes to 138,672 cells, far beyond the
+event, `syn/kpc_top_pnr.sv`) synthesizes to 140,910 cells, far beyond the
 30,000 cells that the flow routes in an hour here, so `make pnr` synthesizes
-that top once and lays out each unit on its own from one config and one SDC.
-At this size the sustained ring is on flops, so the ring macro is not placed.
+that top once and lays out each of its 17 units on its own from one config
+and one SDC, several at a time. The configuration unit and the current
+limiter dissolve into the top in synthesis and are laid out as their parts.
+Setup checks carry 50 ps of clock uncertainty and hold checks 20 ps, since
+hold compares an edge with itself and jitter drops out; hold is repaired to
+a 5 ps margin. A combinational unit (`kpc_cfg_decode`) is timed against a
+virtual clock of the same period, and the register read path and the
+estimator, which take whole tables in at their ports, get dies sized for
+their pins. Paths between units are timed only through each unit's port
+delays, a fifth of the period on each side. At this size the sustained ring
+is on flops, so the ring macro is not placed.
 
-| Unit | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
-| --- | ---: | --- | --- | --- |
-| kpc_droop_fe | 1,254 | +990.01 / +41.62 | +1240.62 / +17.99 | pass |
-| kpc_droop_resp | 1,734 | +889.97 / +38.99 | +1376.32 / +10.43 | pass (earlier SDC revision, port delays from the ideal clock) |
-| kpc_ramp_lim | 1,248 | +1006.50 / +25.86 | +1526.18 / +11.85 | pass |
-| kpc_therm | 2,222 | +1063.03 / +36.20 | +1550.34 / +11.47 | pass |
-| kpc_cur_lim_sock | 1,710 | +1223.62 / +28.52 | +1614.98 / +10.57 | pass |
-| kpc_alloc | 18,780 synthesized | | | stops at clock-tree hold repair after two attempts, best hold +4.72 ps before the flow's buffer limit |
-| kpc_dvfs_fsm | 3,058 synthesized | | | stopped in detailed route (1,180 violations after the first pass) |
+The table gives the layout of every unit of the current RTL. Each unit's
+netlist is the one `make pnr` cuts from the synthesis of the current RTL
+(compared file by file). The units ran in several batches with the same
+configuration and SDC. The sustained-limit unit was laid out again after its
+RTL changed, and once more after a run stopped at the machine's memory
+limit.
 
-Every passing run has all nets routed, no router DRC violation and no
-negative slack at either corner, read by `syn/pnr_check.py`. These runs were
-made on the RTL before this release's review fixes. On the current RTL the
-sustained current limit and telemetry stop at clock-tree hold repair in the
-same way as the allocator (the flow's buffer limit after about 3,900 and
-4,800 hold buffers). The rail current limit, PI loops, estimator and
-configuration unit have no finished layout.
+| Unit | Cells synthesized | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
+| --- | ---: | ---: | --- | --- | --- |
+| kpc_droop_fe | 793 | 1,079 | +991.30 / +21.12 | +1240.75 / +25.08 | pass |
+| kpc_droop_resp | 1,184 | 1,581 | +827.74 / +30.40 | +1376.43 / +18.92 | pass |
+| kpc_ramp_lim | 946 | 1,170 | +1057.24 / +44.74 | +1538.61 / +30.53 | pass |
+| kpc_therm | 1,389 | 1,890 | +1241.16 / +19.04 | +1628.25 / +10.82 | pass |
+| kpc_dvfs_seq | 6,504 | | | | no result (after clock-tree synthesis: setup +324.0 ps, hold +19.6 ps), still in detailed route when the run was stopped |
+| kpc_cur_lim_sock | 1,396 | 1,647 | +784.75 / +23.24 | +1421.90 / +10.75 | pass |
+| kpc_cur_lim_rail | 8,321 | | | | no result (after clock-tree synthesis: setup +668.4 ps, hold +18.9 ps), stopped by the machine's memory limit in detailed route |
+| kpc_cur_lim_sust | 20,352 | | | | no result (after clock-tree synthesis: setup +346.2 ps, hold +15.2 ps), stopped by the machine's memory limit in detailed route |
+| kpc_pi | 6,025 | 6,616 | +347.73 / +25.93 | +1223.70 / +19.24 | pass |
+| kpc_alloc | 18,369 | | | | no result (after clock-tree synthesis: setup +503.1 ps, hold +5.1 ps), still in detailed route when the run was stopped |
+| kpc_pwr_est | 25,183 | | | | no result (after clock-tree synthesis: setup +725.2 ps, hold +5.8 ps), still in detailed route when the run was stopped |
+| kpc_telem | 23,657 | | | | no result (after clock-tree synthesis: setup +649.1 ps, hold +16.8 ps), still in detailed route when the run was stopped |
+| kpc_cfg_axi | 540 | 978 | +1137.65 / +21.61 | +1285.62 / +18.35 | pass |
+| kpc_cfg_decode | 140 | 212 | +1034.82 / +123.74 | +1263.39 / +72.95 | pass |
+| kpc_cfg_regs | 5,452 | | | | no result (after clock-tree synthesis: setup +781.7 ps, hold +15.8 ps), still in detailed route when the run was stopped |
+| kpc_cfg_tables | 17,848 | | | | no result (after clock-tree synthesis: setup +534.7 ps, hold +24.2 ps), still in detailed route when the run was stopped |
+| kpc_cfg_read | 1,856 | 3,199 | +732.08 / +35.29 | +1088.61 / +26.87 | pass |
 
-The reduced top's synthesized netlist passes `make gate` (0 cycles with an
-unknown control output in the 200 cycles after a reset from X) and
-`make gate-smoke` (identification and register reads, stretch level 3
-within 3 cycles of the droop code, dispatch held at 15 in the reset stretch
-action), both on the current RTL.
+9 of 17 units pass: all nets routed, no router DRC violation and no
+negative slack at either corner, read by `syn/pnr_check.py`. None failed a
+check. The units without a result were still routing when the run was
+stopped, or were stopped by the machine's memory limit while test runs
+shared it; their best figures are the slacks after clock-tree synthesis.
+`KPC_PNR_RESUME=1` continues such a run from its last finished step.
+
+The reduced top's synthesized netlist of the current RTL passes `make gate`
+(0 cycles with an unknown control output in the 200 cycles after a reset
+from X) and `make gate-smoke` (identification and register reads, stretch
+level 3 within 3 cycles of the droop code, dispatch held at 15 in the reset
+stretch action). It also passes `make gate-throttle`: the throttle action written to MODE
+takes effect at the first period boundary, where a level 0 limit of 14
+reaches every dispatch port at edge 40,004 after reset, the edge the
+specification gives. A droop on core 0 then limits its dispatch to 3, and
+that of core 1 to 11 by propagation, within 4 cycles with every stretch
+output at 0, and the release raises core 0 to 7, 11 and 14 one hold time (64
+cycles) apart. No control output is unknown in any of the 40,330 cycles. The
+three runs took 47 s, 62 s and 4,605 s of simulation on the shared machine.
 
 ## Release status
 
-This is not release 1.0. Every feature is built and no known data
-corruption or hang is open, but a release also needs `make pnr` to pass, and
-it does not. The first known issue says what is missing there, and the second
-gives the missed socket-current target.
+This is not release 1.0. Every feature is built, lint, test, elab, coverage,
+formal and mutants pass in CI, `make gate`, `make gate-smoke` and `make
+gate-throttle` pass, and no known data corruption or hang is open. A release
+also needs `make pnr` to pass on every unit and `make synth` on the current
+RTL. 9 of 17 units are laid out clean, and the first known issue
+lists the others.
 
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-@PNR_ITEM@
-- The whole of `.ci/run` is estimated at about 90 minutes on a 2-core
-  machine, against a target of under an hour, from CPU times measured stage
-  by stage on the shared build machine. No run pinned to 2 cores was made.
-  `make test` with coverage took 67 CPU-minutes, of which 34 were in the unit
-  testbenches, 11 in the coverage build of the top-level testbench and 21 in
-  the top-level runs. The proofs of `make formal` take about 21 CPU-minutes
-  and the mutant stage an estimated 84. A top-level mutant row whose fault
-  changes the model's variables still rebuilds the whole testbench, and each
-  unit row rebuilds its unit testbench at every size.
+- `make pnr` does not pass. 9 of 17 units of the layout top are
+  laid out clean at both corners. `kpc_dvfs_seq`, `kpc_cur_lim_rail`, `kpc_cur_lim_sust`, `kpc_alloc`, `kpc_pwr_est`, `kpc_telem`, `kpc_cfg_regs` and `kpc_cfg_tables` have no result: their runs were
+  still in global or detailed route when they were stopped, or were stopped
+  by the machine's memory limit while test runs shared it (the flow routes
+  about 30,000 cells an hour here). None failed a check, and after
+  clock-tree synthesis each had at least +324 ps of setup and +5.1 ps of
+  hold slack (see Layout). `make synth` was not rerun on the current RTL.
+- The whole of `.ci/run` is estimated at 80 to 105 minutes on a 2-core
+  machine, against a target of under an hour. No run pinned to 2 cores was
+  made. The lower figure comes from CPU times measured stage by stage on a
+  lightly loaded machine, the upper from the 12,567 CPU-seconds of the last
+  full run, which shared the machine with layout jobs. The mutant stage is
+  the largest part (7,726 CPU-seconds in that run): a top-level mutant row
+  whose fault changes the model's variables still rebuilds the whole
+  testbench, and each unit row rebuilds its unit testbench at every size.
 - The socket check throttles every domain when the early records of a window
   rise by more than the rest of the window. From the eighth record on, a rise
   of a quarter of the headroom to the platform limit is enough, 16,384 units
