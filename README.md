@@ -151,7 +151,7 @@ reset timebase unless the test says otherwise.
 | Branch coverage | 90% | 98.4% (950 of 965), every unit 95.8% or more | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +859.1 ps worst setup slack (current limiter, sustained cap path), 0 of 85,306 endpoints violating, 391,797 cells | `make synth` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +859.1 ps worst setup slack (current limiter, sustained cap path), 0 of 85,306 endpoints violating, 391,797 cells, on the RTL before the socket projection and the sustained-limit power refresh (not rerun since) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
 clean clone in 84 minutes and 12,567 CPU-seconds on the 8-core build machine
