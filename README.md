@@ -249,21 +249,21 @@ limit.
 | kpc_droop_resp | 1,184 | 1,581 | +827.74 / +30.40 | +1376.43 / +18.92 | pass |
 | kpc_ramp_lim | 946 | 1,170 | +1057.24 / +44.74 | +1538.61 / +30.53 | pass |
 | kpc_therm | 1,389 | 1,890 | +1241.16 / +19.04 | +1628.25 / +10.82 | pass |
-| kpc_dvfs_seq | 6,504 | | | | no result (after clock-tree synthesis: setup +324.0 ps, hold +19.6 ps), still in detailed route when the run was stopped |
+| kpc_dvfs_seq | 6,504 | 7,712 | +303.81 / +31.33 | +1050.60 / +18.80 | pass |
 | kpc_cur_lim_sock | 1,396 | 1,647 | +784.75 / +23.24 | +1421.90 / +10.75 | pass |
 | kpc_cur_lim_rail | 8,321 | | | | no result (after clock-tree synthesis: setup +668.4 ps, hold +18.9 ps), stopped by the machine's memory limit in detailed route |
 | kpc_cur_lim_sust | 20,352 | | | | no result (after clock-tree synthesis: setup +346.2 ps, hold +15.2 ps), stopped by the machine's memory limit in detailed route |
 | kpc_pi | 6,025 | 6,616 | +347.73 / +25.93 | +1223.70 / +19.24 | pass |
 | kpc_alloc | 18,369 | | | | no result (after clock-tree synthesis: setup +503.1 ps, hold +5.1 ps), still in detailed route when the run was stopped |
-| kpc_pwr_est | 25,183 | | | | no result (after clock-tree synthesis: setup +725.2 ps, hold +5.8 ps), still in detailed route when the run was stopped |
+| kpc_pwr_est | 25,183 | | | | no result (after clock-tree synthesis: setup +725.2 ps, hold +5.8 ps), stopped by the machine's memory limit in detailed route |
 | kpc_telem | 23,657 | | | | no result (after clock-tree synthesis: setup +649.1 ps, hold +16.8 ps), still in detailed route when the run was stopped |
 | kpc_cfg_axi | 540 | 978 | +1137.65 / +21.61 | +1285.62 / +18.35 | pass |
 | kpc_cfg_decode | 140 | 212 | +1034.82 / +123.74 | +1263.39 / +72.95 | pass |
-| kpc_cfg_regs | 5,452 | | | | no result (after clock-tree synthesis: setup +781.7 ps, hold +15.8 ps), still in detailed route when the run was stopped |
+| kpc_cfg_regs | 5,452 | 7,548 | +787.37 / +30.84 | +1140.11 / +12.90 | pass |
 | kpc_cfg_tables | 17,848 | | | | no result (after clock-tree synthesis: setup +534.7 ps, hold +24.2 ps), still in detailed route when the run was stopped |
 | kpc_cfg_read | 1,856 | 3,199 | +732.08 / +35.29 | +1088.61 / +26.87 | pass |
 
-9 of 17 units pass: all nets routed, no router DRC violation and no
+11 of 17 units pass: all nets routed, no router DRC violation and no
 negative slack at either corner, read by `syn/pnr_check.py`. None failed a
 check. The units without a result were still routing when the run was
 stopped, or were stopped by the machine's memory limit while test runs
@@ -289,7 +289,7 @@ This is not release 1.0. Every feature is built, lint, test, elab, coverage,
 formal and mutants pass in CI, `make gate`, `make gate-smoke` and `make
 gate-throttle` pass, and no known data corruption or hang is open. A release
 also needs `make pnr` to pass on every unit and `make synth` on the current
-RTL. 9 of 17 units are laid out clean, and the first known issue
+RTL. 11 of 17 units are laid out clean, and the first known issue
 lists the others.
 
 ## Known issues
@@ -297,8 +297,8 @@ lists the others.
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-- `make pnr` does not pass. 9 of 17 units of the layout top are
-  laid out clean at both corners. `kpc_dvfs_seq`, `kpc_cur_lim_rail`, `kpc_cur_lim_sust`, `kpc_alloc`, `kpc_pwr_est`, `kpc_telem`, `kpc_cfg_regs` and `kpc_cfg_tables` have no result: their runs were
+- `make pnr` does not pass. 11 of 17 units of the layout top are
+  laid out clean at both corners. `kpc_cur_lim_rail`, `kpc_cur_lim_sust`, `kpc_alloc`, `kpc_pwr_est`, `kpc_telem` and `kpc_cfg_tables` have no result: their runs were
   still in global or detailed route when they were stopped, or were stopped
   by the machine's memory limit while test runs shared it (the flow routes
   about 30,000 cells an hour here). None failed a check, and after
