@@ -299,10 +299,10 @@ missed target or a weakness found by a test, a probe or reasoning.
 
 - `make pnr` does not pass. 11 of 17 units of the layout top are
   laid out clean at both corners. `kpc_cur_lim_rail`, `kpc_cur_lim_sust`, `kpc_alloc`, `kpc_pwr_est`, `kpc_telem` and `kpc_cfg_tables` have no result: their runs were
-  still in global or detailed route when they were stopped, or were stopped
+  still in detailed route when they were stopped, or were stopped
   by the machine's memory limit while test runs shared it (the flow routes
   about 30,000 cells an hour here). None failed a check, and after
-  clock-tree synthesis each had at least +324 ps of setup and +5.1 ps of
+  clock-tree synthesis each had at least +346 ps of setup and +5.1 ps of
   hold slack (see Layout). `make synth` was not rerun on the current RTL.
 - The whole of `.ci/run` is estimated at 80 to 105 minutes on a 2-core
   machine, against a target of under an hour. No run pinned to 2 cores was
