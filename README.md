@@ -268,7 +268,6 @@ negative slack at either corner, read by `syn/pnr_check.py`. None failed a
 check. The units without a result were still routing when the run was
 stopped, or were stopped by the machine's memory limit while test runs
 shared it; their best figures are the slacks after clock-tree synthesis.
-`KPC_PNR_RESUME=1` continues such a run from its last finished step.
 
 The reduced top's synthesized netlist of the current RTL passes `make gate`
 (0 cycles with an unknown control output in the 200 cycles after a reset
