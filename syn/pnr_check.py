@@ -72,6 +72,20 @@ def main():
                 worst_of[check] = worst
             if worst < 0 or tns < 0:
                 problems.append(f"negative {check} slack at {corner} ({worst:.2f} ps)")
+    # Paths into (write, address) and out of (read data) every placed macro
+    for macro in re.findall(r"^macro (\S+) placed ", text, re.MULTILINE):
+        print(f"pnr_check: macro {macro} placed")
+        for corner in CORNERS:
+            for check in CHECKS:
+                for way in ("to", "from"):
+                    pattern = rf"^macro {re.escape(macro)} corner {corner} {check} {way} worst_slack {number}$"
+                    match = re.search(pattern, text, re.MULTILINE)
+                    if not match:
+                        fail(f"no timed {check} path {way} macro {macro} at {corner} in {corners_path}")
+                    worst = float(match.group(1))
+                    print(f"pnr_check: macro {macro} {corner} {check} {way} worst slack {worst:.2f} ps")
+                    if worst < 0:
+                        problems.append(f"negative {check} slack {way} macro {macro} at {corner}")
     match = re.search(r"^nets signal ([0-9]+) unrouted ([0-9]+)$", text, re.MULTILINE)
     if not match:
         fail(f"no net count in {corners_path}")

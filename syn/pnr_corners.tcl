@@ -17,6 +17,32 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Slack of the paths into and out of each macro per corner
+foreach inst [[ord::get_db_block] getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set name [$inst getName]
+  set box [$inst getBBox]
+  puts $report [format "macro %s placed %d %d %d %d halo_um %s" $name \
+    [$box xMin] [$box yMin] [$box xMax] [$box yMax] $::env(MACRO_PLACE_HALO)]
+  foreach corner $::env(CORNERS) {
+    foreach {check min_max} {setup max hold min} {
+      foreach way {to from} {
+        set paths [find_timing_paths -$way [get_cells $name] -path_delay $min_max \
+          -scenes $corner -sort_by_slack]
+        if {[llength $paths] == 0} {
+          puts $report "macro $name corner $corner $check $way no_path"
+          continue
+        }
+        set ws [sta::format_time [[[lindex $paths 0] path] slack] 2]
+        puts $report "macro $name corner $corner $check $way worst_slack $ws"
+        puts "corners: macro $name $corner $check $way worst slack $ws ps"
+      }
+    }
+  }
+}
+
 # Count signal nets with two or more pins and no wire
 set unrouted 0
 set signal_nets 0
