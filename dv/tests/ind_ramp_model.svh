@@ -2,10 +2,12 @@
 
 `ifndef IND_RAMP_MODEL_SVH
 `define IND_RAMP_MODEL_SVH
+`include "ind_droop_model.svh"
 
 class ind_ramp_model extends kpc_ref_model;
   ind_capture cap;
   kpc_droop_model droop;  // droop limit of each cycle, 15 when absent
+  ind_droop_model idroop;  // used instead of droop when set
 
   // Ramped value, ramp count and the dispatch expected in the next cycle
   int unsigned ramp[MaxCores];
@@ -216,7 +218,8 @@ class ind_ramp_model extends kpc_ref_model;
       end else count[c]++;
 
       // Droop limit of this cycle bounds the next pin value
-      if (droop != null) lim = droop.lim_prev[c];
+      if (idroop != null) lim = idroop.lim_now[c];
+      else if (droop != null) lim = droop.lim_prev[c];
       if (lim < ramp[c]) droop_limited++;
       disp_next[c] = (lim < ramp[c]) ? lim : ramp[c];
     end

@@ -74,3 +74,10 @@
 `KPC_TEST(ind_pi_guard)
 `KPC_TEST(ind_seq_rules)
 `endif
+// Independent checks of the droop counters, resets and zero-limit idle windows
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_droop_count)
+`KPC_TEST(ind_reset_droop)
+`KPC_TEST(ind_reset_strobe)
+`KPC_TEST(ind_idle_zero)
+`endif
