@@ -132,6 +132,7 @@ class ind_idle_zero extends ind_droop_base;
     env.wait_cycles($urandom_range(2, 4) * Window + $urandom_range(0, Window - 1));
     progress($sformatf("%s: droop_disp[0] of 0 for %0d cycles", what, span));
     wr(RegDroopDisp, 32'h48C0);
+    if (span > 100) wr(RegDispatchLevels, 32'h0, AxiSlverr);
     env.wait_cycles(span);
     wr(RegDroopDisp, 32'h48CF);
     env.wait_cycles(3 * Window);
