@@ -50,7 +50,7 @@ request (cycle 0).
    * - Read of a telemetry counter
      - AR handshake
      - counter request sent in cycle 2
-     - RVALID the cycle after the counter answers, cycle 4 to 7
+     - RVALID the cycle after the counter answers, cycle 5 to 7
 
 A written value is seen by the other units from cycle 3 (the cycle in which
 BVALID rises), except for the shadowed registers, which the units see from the
