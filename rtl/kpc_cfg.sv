@@ -20,6 +20,7 @@ module kpc_cfg
     // Register values
     output glob_regs_t                        glob_o,
     output dom_regs_t    [Cfg.NumDomains-1:0] dom_o,
+    output vcode_t       [Cfg.NumDomains-1:0] dom_boot_vcode_o,
     output part_regs_t   [  Cfg.NumParts-1:0] part_o,
     output sensor_regs_t [Cfg.NumSensors-1:0] sensor_o,
     output part_idx_t    [  Cfg.NumCores-1:0] core_map_o,
@@ -168,6 +169,7 @@ module kpc_cfg
       .core_map_pend_o(core_map_pend),
       .glob_o         (glob_o),
       .dom_o          (dom_o),
+      .boot_vcode_o   (dom_boot_vcode_o),
       .part_o         (part_o),
       .core_map_o     (core_map_o),
       .act_parts_o    (act_parts),
@@ -226,6 +228,7 @@ module kpc_cfg
       .rd_data_o       (rd_data),
       .glob_i          (glob_pend),
       .dom_i           (dom_o),
+      .dom_boot_vcode_i(dom_boot_vcode_o),
       .part_i          (part_pend),
       .core_map_i      (core_map_pend),
       .recip_i         (recip),

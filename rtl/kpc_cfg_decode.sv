@@ -70,7 +70,7 @@ module kpc_cfg_decode
       dec.unit     = map_unit_t'(offset >> DomUnitLsb);
       dec.word     = map_word_t'(word_of(offset, MapDomStride));
       dec.hit      = (32'(dec.unit) < ND) && (dec.word < map_word_t'(MapDomWords));
-      dec.writable = dec.word < map_word_t'(MapDomRwWords);
+      dec.writable = (dec.word < map_word_t'(MapDomRwWords)) || (dec.word == DwBootVcode);
     end else if (in_block(addr_i, MapCoreBase, MapCoreSize)) begin
       offset       = addr_i - MapCoreBase;
       dec.block    = BlkCore;

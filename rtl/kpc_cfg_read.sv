@@ -19,6 +19,7 @@ module kpc_cfg_read
     // Register values, pending copies of the shadowed ones
     input  glob_regs_t                       glob_i,
     input  dom_regs_t   [Cfg.NumDomains-1:0] dom_i,
+    input  vcode_t      [Cfg.NumDomains-1:0] dom_boot_vcode_i,
     input  part_regs_t  [  Cfg.NumParts-1:0] part_i,
     input  part_idx_t   [  Cfg.NumCores-1:0] core_map_i,
     input  recip_t                           recip_i,
@@ -171,6 +172,7 @@ module kpc_cfg_read
       dom_view[d][DwCap] = 32'(dom_cap_i[d]);
       dom_view[d][DwCurrent] = 32'(dom_cur_i[d]);
       dom_view[d][DwPower] = 32'(dom_pwr_i[d]);
+      dom_view[d][DwBootVcode] = 32'(dom_boot_vcode_i[d]);
     end
   end
 

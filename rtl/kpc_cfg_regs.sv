@@ -30,6 +30,7 @@ module kpc_cfg_regs
     // Values the units use
     output glob_regs_t                       glob_o,
     output dom_regs_t   [Cfg.NumDomains-1:0] dom_o,
+    output vcode_t      [Cfg.NumDomains-1:0] boot_vcode_o,
     output part_regs_t  [  Cfg.NumParts-1:0] part_o,
     output part_idx_t   [  Cfg.NumCores-1:0] core_map_o,
     output part_count_t                      act_parts_o,
@@ -95,6 +96,9 @@ module kpc_cfg_regs
       cap_max: '1
   };
 
+  // Boot rail voltage, the lowest code of the reset V/F table
+  localparam vcode_t BootVcodeReset = vcode_t'(VfResetBase);
+
   function automatic part_regs_t part_reset(input part_idx_t index);
     return '{demand: '0, weight: 8'd1, guarantee: '0, cap: '1, rank: index};
   endfunction
@@ -109,6 +113,7 @@ module kpc_cfg_regs
   gain_t                act_ki_q;
   shift_t               act_gain_shift_q;
   dom_regs_t   [ND-1:0] dom_q;
+  vcode_t      [ND-1:0] boot_vcode_q;
   part_regs_t  [NP-1:0] part_q;
   part_regs_t  [NP-1:0] part_act_q;
   part_idx_t   [NC-1:0] core_map_q;
@@ -331,7 +336,8 @@ module kpc_cfg_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int d = 0; d < ND; d++) begin
-        dom_q[d] <= DomReset;
+        dom_q[d]        <= DomReset;
+        boot_vcode_q[d] <= BootVcodeReset;
       end
     end else if (wr_commit && wr_dec_i.block == BlkDom) begin
       for (int d = 0; d < ND; d++) begin
@@ -354,6 +360,7 @@ module kpc_cfg_regs
             DwSustLimit: dom_q[d].sust_limit <= cur_t'(field(32'(dom_q[d].sust_limit), 0));
             DwCapMin: dom_q[d].cap_min <= pwr_t'(field(32'(dom_q[d].cap_min), 0));
             DwCapMax: dom_q[d].cap_max <= pwr_t'(field(32'(dom_q[d].cap_max), 0));
+            DwBootVcode: boot_vcode_q[d] <= vcode_t'(field(32'(boot_vcode_q[d]), 0));
             default: ;
           endcase
         end
@@ -446,6 +453,7 @@ module kpc_cfg_regs
   assign part_pend_o     = part_q;
   assign core_map_pend_o = core_map_q;
   assign dom_o           = dom_q;
+  assign boot_vcode_o    = boot_vcode_q;
   assign part_o          = part_act_q;
   assign core_map_o      = core_map_act_q;
   assign act_parts_o     = act_parts_q;

@@ -46,10 +46,6 @@ module kpc_cfg_tables
   localparam int unsigned LeakIdxW = $clog2(LeakVPoints * LeakTPoints);
   localparam int unsigned BaseIdxW = $clog2(BaselineEntries);
 
-  // Reset V/F table, an increasing line through code 120 at ratio 20
-  localparam int unsigned VfResetBase = 60;
-  localparam int unsigned VfResetStep = 3;
-
   localparam sensor_regs_t SensorReset = '{warn: 12'hC00, trip: 12'hE00, mask: 1'b0};
 
   sensor_regs_t [NS-1:0] sensor_q;

@@ -3,14 +3,19 @@
 module kpc_cur_lim
   import kpc_pkg::*;
 #(
-    parameter kpc_cfg_t Cfg = KpcDefaultCfg
+    parameter kpc_cfg_t Cfg = KpcDefaultCfg,
+    parameter type vr_req_t = kpc_pkg::vr_req_t,
+    parameter type vr_rsp_t = kpc_pkg::vr_rsp_t
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  tick_t                           tick_i,
     input  glob_regs_t                      glob_i,
     input  dom_regs_t  [Cfg.NumDomains-1:0] dom_i,
+    input  vcode_t     [Cfg.NumDomains-1:0] boot_vcode_i,
     input  dom_state_t [Cfg.NumDomains-1:0] dom_state_i,
+    input  vr_req_t    [Cfg.NumDomains-1:0] vr_req_i,
+    input  vr_rsp_t    [Cfg.NumDomains-1:0] vr_rsp_i,
     input  est_rec_t                        est_i,
     input  cur_t                            plat_cur_limit_i,
     output logic       [Cfg.NumDomains-1:0] peak_thr_o,
@@ -27,6 +32,7 @@ module kpc_cur_lim
   pwr_t     [ND-1:0] cap_min;
   pwr_t     [ND-1:0] cap_max;
   vcode_t   [ND-1:0] vcode;
+  vcode_t   [ND-1:0] check_vcode;
   logic     [ND-1:0] rail_thr;
   logic              eval_valid;
   dom_idx_t          eval_dom;
@@ -48,16 +54,22 @@ module kpc_cur_lim
   end
 
   kpc_cur_lim_rail #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .vr_req_t(vr_req_t),
+      .vr_rsp_t(vr_rsp_t)
   ) u_rail (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .est_i           (est_i),
       .peak_limit_i    (peak_limit),
       .vcode_i         (vcode),
+      .boot_vcode_i    (boot_vcode_i),
+      .vr_req_i        (vr_req_i),
+      .vr_rsp_i        (vr_rsp_i),
       .plat_cur_limit_i(plat_cur_limit_i),
       .peak_hyst_i     (glob_i.peak_hyst),
       .thr_o           (rail_thr),
+      .check_vcode_o   (check_vcode),
       .eval_valid_o    (eval_valid),
       .eval_dom_o      (eval_dom),
       .eval_cur_o      (eval_cur)
@@ -93,7 +105,7 @@ module kpc_cur_lim
       .sust_limit_i    (sust_limit),
       .cap_min_i       (cap_min),
       .cap_max_i       (cap_max),
-      .vcode_i         (vcode),
+      .vcode_i         (check_vcode),
       .dom_cap_o       (dom_cap_o),
       .dom_sust_pwr_o  (dom_sust_pwr_o),
       .sust_active_o   (sust_active_o)

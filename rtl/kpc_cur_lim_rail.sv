@@ -3,16 +3,22 @@
 module kpc_cur_lim_rail
   import kpc_pkg::*;
 #(
-    parameter kpc_cfg_t Cfg = KpcDefaultCfg
+    parameter kpc_cfg_t Cfg = KpcDefaultCfg,
+    parameter type vr_req_t = kpc_pkg::vr_req_t,
+    parameter type vr_rsp_t = kpc_pkg::vr_rsp_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  est_rec_t                      est_i,
     input  cur_t     [Cfg.NumDomains-1:0] peak_limit_i,
     input  vcode_t   [Cfg.NumDomains-1:0] vcode_i,
+    input  vcode_t   [Cfg.NumDomains-1:0] boot_vcode_i,
+    input  vr_req_t  [Cfg.NumDomains-1:0] vr_req_i,
+    input  vr_rsp_t  [Cfg.NumDomains-1:0] vr_rsp_i,
     input  cur_t                          plat_cur_limit_i,
     input  cur_t                          peak_hyst_i,
     output logic     [Cfg.NumDomains-1:0] thr_o,
+    output vcode_t   [Cfg.NumDomains-1:0] check_vcode_o,
     output logic                          eval_valid_o,
     output dom_idx_t                      eval_dom_o,
     output cur_t                          eval_cur_o
@@ -59,6 +65,13 @@ module kpc_cur_lim_rail
 
   localparam recip_table_t CurPerPwr = recip_table();
 
+  // Voltage the checks use
+  logic        [ND-1:0] known_q;
+  vcode_t      [ND-1:0] base_code;
+  vcode_t      [ND-1:0] check_code;
+  logic        [ND-1:0] vr_open;
+  logic        [ND-1:0] vr_take;
+
   // Latest core totals, pre-scaled by 25
   scaled_t     [NC-1:0] core_p25_q;
   logic        [ND-1:0] thr_q;
@@ -102,6 +115,28 @@ module kpc_cur_lim_rail
   logic                 unused_quot_frac;
   int unsigned          dom_base;
 
+  // Take the lower of the rail and the requested code while a request is
+  // open. The sequencer loads the state code from the request on the edge
+  // that takes the acknowledge, which is the edge that sets known_q.
+  for (genvar d = 0; d < ND; d++) begin : g_check_code
+    assign vr_open[d] = vr_req_i[d].req;
+    assign vr_take[d] = vr_req_i[d].req && vr_rsp_i[d].ack;
+    assign base_code[d] = known_q[d] ? vcode_i[d] : boot_vcode_i[d];
+    assign check_code[d] = (vr_open[d] && (vr_req_i[d].code < base_code[d])) ?
+        vr_req_i[d].code : base_code[d];
+  end
+
+  // Mark the rail known at its first acknowledge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= '0;
+    end else begin
+      known_q <= known_q | vr_take;
+    end
+  end
+
+  assign check_vcode_o = check_code;
+
   // Decode the record, the dynamic part is not used
   assign unused_dyn = ^est_i.dyn;
   assign rec_dom = dom_idx_t'(est_i.core >> DomShift);
@@ -124,7 +159,7 @@ module kpc_cur_lim_rail
         s1_dom_q               <= rec_dom;
         s1_limit_q             <= rec_limit;
         s1_hyst_q              <= peak_hyst_i;
-        s1_vcode_q             <= vcode_i[rec_dom];
+        s1_vcode_q             <= check_code[rec_dom];
       end
     end
   end
@@ -221,6 +256,37 @@ module kpc_cur_lim_rail
     else $error("kpc_cur_lim_rail: domain power wider than the compare");
     assert (DomSumW + VcodeW + 1 <= CurRecipShift)
     else $error("kpc_cur_lim_rail: reciprocal too short for an exact quotient");
+  end
+
+  for (genvar d = 0; d < ND; d++) begin : g_check_code_rules
+    a_check_not_above_base :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) check_code[d] <= base_code[d]);
+
+    a_check_base_when_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !vr_open[d] |-> check_code[d] == base_code[d]);
+
+    a_check_not_above_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vr_open[d] |-> check_code[d] <= vr_req_i[d].code);
+
+    a_check_boot_until_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !known_q[d] && !vr_open[d] |-> check_code[d] == boot_vcode_i[d]);
+
+    a_known_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) known_q[d] |=> known_q[d]);
+
+    a_known_only_at_take :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !known_q[d] && !vr_take[d] |=> !known_q[d]);
+
+    // The sequencer loads the requested code on the edge that takes the acknowledge
+    a_take_loads_code :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vr_take[d] |=> known_q[d] && vcode_i[d] == $past(
+        vr_req_i[d].code
+    ));
   end
 
   a_core_range :

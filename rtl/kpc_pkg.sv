@@ -328,6 +328,10 @@ package kpc_pkg;
 
   typedef logic [LeakVPoints-1:0][LeakTPoints-1:0][PwrCoreW-1:0] leak_table_t;
   typedef logic [NumRatios-1:0][VcodeW-1:0] vf_table_t;
+
+  // Reset V/F table, an increasing line through code 120 at ratio 20
+  localparam int unsigned VfResetBase = 60;
+  localparam int unsigned VfResetStep = 3;
   typedef logic [BaselineEntries-1:0][CountW-1:0] baseline_t;
 
   // Allocation
@@ -411,9 +415,10 @@ package kpc_pkg;
   localparam map_addr_t MapPartSize = 16'h8000;
   localparam map_addr_t MapPartStride = 16'h1000;
 
-  // Registers per block, the writable ones first
+  // Registers per block, the writable ones first. BOOT_VCODE came later and
+  // is the one writable domain word after the read-only ones.
   localparam int unsigned MapGlobWords = 35;
-  localparam int unsigned MapDomWords = 14;
+  localparam int unsigned MapDomWords = 15;
   localparam int unsigned MapDomRwWords = 8;
   localparam int unsigned MapPageWords = 10;
   localparam int unsigned MapPageRwWords = 5;
@@ -470,6 +475,7 @@ package kpc_pkg;
   localparam map_word_t DwCap = 6'd11;
   localparam map_word_t DwCurrent = 6'd12;
   localparam map_word_t DwPower = 6'd13;
+  localparam map_word_t DwBootVcode = 6'd14;
 
   // Core register groups
   localparam int unsigned CgMap = 0;

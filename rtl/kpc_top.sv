@@ -53,6 +53,7 @@ module kpc_top
   recip_t                        period_recip;
   glob_regs_t                    glob;
   dom_regs_t    [ND-1:0]         dom_regs;
+  vcode_t       [ND-1:0]         dom_boot_vcode;
   part_regs_t   [NP-1:0]         part_regs;
   sensor_regs_t [NS-1:0]         sensor_regs;
   part_idx_t    [NC-1:0]         core_map;
@@ -148,6 +149,7 @@ module kpc_top
       .period_recip_o  (period_recip),
       .glob_o          (glob),
       .dom_o           (dom_regs),
+      .dom_boot_vcode_o(dom_boot_vcode),
       .part_o          (part_regs),
       .sensor_o        (sensor_regs),
       .core_map_o      (core_map),
@@ -262,15 +264,21 @@ module kpc_top
       .part_avg_o    (part_avg)
   );
 
+  // The voltage checks watch the regulator handshakes at the pins
   kpc_cur_lim #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .vr_req_t(vr_req_t),
+      .vr_rsp_t(vr_rsp_t)
   ) u_cur_lim (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .tick_i          (tick),
       .glob_i          (glob),
       .dom_i           (dom_regs),
+      .boot_vcode_i    (dom_boot_vcode),
       .dom_state_i     (dom_state),
+      .vr_req_i        (vr_req_o),
+      .vr_rsp_i        (vr_rsp_i),
       .est_i           (est),
       .plat_cur_limit_i(plat_cur_limit_i),
       .peak_thr_o      (peak_thr),

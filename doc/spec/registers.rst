@@ -520,6 +520,16 @@ Domain d occupies 0x0200 + 0x40 * d to 0x023F + 0x40 * d.
      - RO
      - 0x0
      - Domain power of the last window (the window sum of its cores).
+   * - 0x38
+     - BOOT_VCODE
+     - [7:0] BOOT_VCODE
+     - RW
+     - 60
+     - Rail voltage code of the domain from reset until the sequencer takes
+       its first voltage acknowledge. The current limits use it in that time
+       (see Current limits, Rail check). Set it to the lowest code your
+       rail can boot at. Like every domain register it is reached by
+       management only, and a partition's access returns SLVERR.
 
 Sensor, core and table blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

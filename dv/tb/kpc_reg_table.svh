@@ -93,6 +93,7 @@ class kpc_reg_table;
       add($sformatf("D%0d.CAP", d), dom_addr(d, DomCap), AccRO, 32'hFFFFFF, '0, 0, -1, 0, 1);
       add($sformatf("D%0d.CURRENT", d), dom_addr(d, DomCurrent), AccRO, 0, '0, 0, -1, 0, 1);
       add($sformatf("D%0d.POWER", d), dom_addr(d, DomPower), AccRO, 0, '0, 0, -1, 0, 1);
+      add($sformatf("D%0d.BOOT_VCODE", d), dom_addr(d, DomBootVcode), AccRW, 60, 32'hFF);
     end
 
     // Sensors and cores

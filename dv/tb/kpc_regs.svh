@@ -69,6 +69,7 @@ localparam logic [15:0] DomFlags     = 16'h28;
 localparam logic [15:0] DomCap       = 16'h2C;
 localparam logic [15:0] DomCurrent   = 16'h30;
 localparam logic [15:0] DomPower     = 16'h34;
+localparam logic [15:0] DomBootVcode = 16'h38;
 
 // Tables
 localparam logic [15:0] SensorBase    = 16'h0100;

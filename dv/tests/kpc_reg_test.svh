@@ -78,7 +78,7 @@ class kpc_reg_test extends kpc_test_base;
 
   // Unmapped addresses and ignored address bits
   task automatic check_unmapped();
-    logic [15:0] addrs[$] = '{16'h008C, 16'h00FC, 16'h0180, 16'h01FC, 16'h0238, 16'h023C, 16'h02F8,
+    logic [15:0] addrs[$] = '{16'h008C, 16'h00FC, 16'h0180, 16'h01FC, 16'h023C, 16'h027C, 16'h02FC,
                               16'h03FC, 16'h0640, 16'h06FC, 16'h0E00, 16'h1000, 16'h7FFC, 16'h8028,
                               16'h8FFC, 16'hF028, 16'hFFFC, 16'h4000};
     logic [31:0] data;
