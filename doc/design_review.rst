@@ -342,3 +342,36 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        ``ind_lim_peak`` (the limit power against an independent model in
        every cycle), ``slow_sustained``, ``slow_sust_tenant``,
        ``pwr_alloc_domain_cap``
+   * - R-14
+     - High
+     - A rail that boots at 0.3 V (code 60) with DVFS off was checked at
+       1.275 V, the reset value of the state code, until the first voltage
+       acknowledge. A domain drawing 481 power units (0.47 W) against a peak
+       limit of 100 units (1.5625 A) draws 100.2 units at 0.3 V but was not
+       throttled, because at 1.275 V the limit power is 2040 units.
+     - The management-only register BOOT_VCODE gives each rail's boot code
+       (reset 60, the lowest code of the reset V/F table). The checks take
+       it until the sequencer takes the domain's first voltage acknowledge,
+       and the lower of it and the requested code while that first request
+       is open.
+     - The boot-code case of ``dv/unit/cur_lim`` (flag at 481 power units on
+       code 60, boot code kept while the first request is open and in the
+       cycle of its acknowledge, the acknowledged code from the next cycle,
+       a first request below the boot code), the per-cycle model check of
+       the check code in the same bench, ``slow_rail_boot``,
+       ``kpc_reg_test`` (BOOT_VCODE reset, access and firewall)
+   * - R-15
+     - High
+     - During a voltage lowering from 1.0 V to 0.9 V the rail slews down
+       before the acknowledge, but the checks kept the old code until the
+       acknowledge was taken. A domain at 94 % of its peak limit at 1.0 V
+       draws 104 % of it at 0.9 V and was not throttled for the whole
+       handshake.
+     - While a voltage request is open the checks use the lower of the
+       present and the requested code, so a lowering takes effect at the
+       request and a raise only at its acknowledge.
+     - The lowering case of ``dv/unit/cur_lim`` (15000 power units against
+       1000 units set at the requested code 180 while the lowering from 200
+       is open, kept after its acknowledge, a raise to 220 kept at 180 until
+       its acknowledge), the per-cycle model check of the check code in the
+       same bench, ``slow_rail_vlower``

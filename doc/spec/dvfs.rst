@@ -103,7 +103,8 @@ Each domain keeps the following state. The first three fields are what
      - 255
      - Last acknowledged code. Loaded with the requested code in the cycle
        after ``ack`` is seen high. The reset value stands for an unknown
-       rail, which the current limits evaluate as 1.275 V.
+       rail. The current limits take BOOT_VCODE in its place until the
+       first acknowledge (see Current limits, Voltage code).
    * - ``Q`` (PI request)
      - boot ratio
      - ``dom_ratio_i[d]`` of the last ``ratio_valid_i``. Kept across disable.

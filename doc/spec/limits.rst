@@ -25,8 +25,8 @@ refreshed every eight cycles from reset on.
 Every register of the unit is reset by the active-low asynchronous block
 reset, and the unit has no other reset. After reset every flag is 0, every
 latest core total, domain power, bucket sum and running sum is 0, the ring
-is empty, every domain current and ``dom_cur_o`` is 0 and the cap divider is
-idle. A record on
+is empty, every domain current and ``dom_cur_o`` is 0, the cap divider is
+idle and every rail is unknown (``k[d]`` is 0, see Voltage code). A record on
 ``est_i`` in the first cycle after reset is accepted normally.
 
 Ports
@@ -50,9 +50,20 @@ Ports
      - in
      - Fields read: ``peak_limit``, ``sust_limit``, ``cap_min``,
        ``cap_max``.
+   * - ``boot_vcode_i[d]``
+     - in
+     - BOOT_VCODE of domain ``d``, 8 bits.
    * - ``dom_state_i[d]``
      - in
      - Field read: ``vcode`` (8 bits, 5 mV per code).
+   * - ``vr_req_i[d]``
+     - in
+     - Regulator request of domain ``d`` as ``kpc_dvfs_seq`` drives it
+       (``req``, ``code``). Type parameter ``vr_req_t``.
+   * - ``vr_rsp_i[d]``
+     - in
+     - Regulator acknowledge of domain ``d`` as ``kpc_dvfs_seq`` receives it
+       (``ack``). Type parameter ``vr_rsp_t``.
    * - ``est_i``
      - in
      - One-cycle estimate record (``valid``, ``core``, ``total``).
@@ -120,7 +131,7 @@ in ``d``. Cycle 0 below is the cycle in which ``est_i.valid`` is high.
      - ``I - glob_i.peak_hyst`` if ``I > peak_hyst``, otherwise 0
        (``peak_hyst`` read in cycle 0)
    * - Voltage code ``v``
-     - ``dom_state_i[d].vcode`` in cycle 0
+     - The check code ``u[d]`` in cycle 0 (see Voltage code)
    * - Set
      - ``25 * P > 2 * I * v``
    * - Clear
@@ -135,18 +146,8 @@ The flag is therefore raised exactly when the domain power exceeds the
 effective limit times the domain voltage, and it is released by an
 evaluation at or below the release limit times the voltage. Between the two
 it holds. The rail flag of ``d`` changes only at evaluations of ``d``. A
-change of a limit, of ``peak_hyst`` or of the voltage code takes effect at
-the next record of the domain.
-
-The voltage code reads 255 from reset until the sequencer's first voltage
-acknowledge, and for as long as DVFS stays off. The rail check evaluates
-this code like any other, as 1.275 V, so the flag can rise at the first
-record after reset. The unit cannot tell the reset value from an
-acknowledged code 255, and skipping it would leave the rail unguarded at its
-highest voltage. At code 255 the check is the least strict of the code
-range, because the current it forms is the lowest that the power allows. If
-your rails boot below 1.275 V, lower PEAK_LIMIT by the ratio of the boot
-voltage to 1.275 V until DVFS is enabled.
+change of a limit, of ``peak_hyst``, of BOOT_VCODE or of the check code
+takes effect at the next record of the domain.
 
 Code 0 stands for no voltage. Evaluations at code 0 neither set nor clear
 the rail flag. If the release limit is 0, only an evaluation with ``P = 0``
@@ -162,6 +163,56 @@ second sees both totals.
 Because the cores estimate once per 1 µs window, a rail that exceeds its
 limit in a window is throttled within 4 cycles of the record that pushed it
 over, which is inside one window plus 4 cycles of the end of that window.
+
+Voltage code
+~~~~~~~~~~~~
+
+Every current check of the unit (rail set and clear, domain current, and
+with it the socket check, and the sustained conversions) takes the voltage
+of domain ``d`` as the check code ``u[d]``. It is formed in every cycle from
+the regulator handshake that ``kpc_dvfs_seq`` runs on the domain's
+``vr_req_o`` and ``vr_rsp_i`` pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Known ``k[d]``
+     - 0 after reset. Set on the clock edge at the end of the first cycle
+       with ``vr_req_i[d].req`` and ``vr_rsp_i[d].ack`` both high, the edge
+       on which the sequencer takes the acknowledge and loads
+       ``dom_state_i[d].vcode`` with the requested code. It stays 1 until
+       the next reset
+   * - Base code ``b[d]``
+     - ``dom_state_i[d].vcode`` if ``k[d]`` is 1, otherwise
+       ``boot_vcode_i[d]``
+   * - Check code ``u[d]``
+     - ``min(b[d], vr_req_i[d].code)`` while ``vr_req_i[d].req`` is high,
+       otherwise ``b[d]``
+
+The request is open while ``req`` is high. The sequencer lowers ``req`` on
+the edge that takes the acknowledge, so a record in the cycle of the
+acknowledge still sees the lower of the two codes, and a record in the
+next cycle sees the acknowledged code.
+
+During a voltage handshake the checks use the lower of the present code and
+the requested code, because a rail that is lowered slews down before the
+acknowledge and a rail that is raised has not yet risen. During the reset
+resynchronization the checks use BOOT_VCODE until the first acknowledge is
+taken, and the lower of BOOT_VCODE and the requested code while that first
+request is open. The lower code is the safe choice in both cases, because a
+lower code gives a higher current for the same power and a lower power for
+the same current, so the rail check throttles no later than at the rail's
+true voltage and the sustained powers never lie above their values at it.
+
+The state code reads 255 from reset until the first acknowledge, and for as
+long as DVFS stays off, and it does not stand for a measured voltage.
+Program BOOT_VCODE with the lowest code at which your rail can come out of
+reset. At its reset value, the lowest code of the reset V/F table, the check
+is the strictest that the reset table allows. A check code of 0, from
+BOOT_VCODE or from a request, stands for no voltage like a state code of 0.
 
 Socket check
 ------------
@@ -301,7 +352,7 @@ updates a running sum per domain.
 The unit then computes the caps of the domains in index order. The
 computation of domain ``d`` starts in cycle ``a = c + 12 + 39*d`` and reads
 ``L = dom_i[d].sust_limit``, ``N = glob_i.bucket_windows`` and
-``v = dom_state_i[d].vcode`` in cycle ``a``.
+``v = u[d]`` (see Voltage code) in cycle ``a``.
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +424,7 @@ is therefore read in every cycle ``t`` with ``t mod ND = d``, where ``ND`` is
    * - Step
      - Value
    * - Read in cycle ``t``
-     - ``L = dom_i[d].sust_limit`` and ``v = dom_state_i[d].vcode``
+     - ``L = dom_i[d].sust_limit`` and ``v = u[d]``
    * - Limit power
      - ``floor(L * v * 5242 / 65536)``, the same rounding as ``PL``
    * - Visible on ``dom_sust_pwr_o[d]``
@@ -386,9 +437,9 @@ the first period strobe and therefore before the first allocation. A value
 seen in cycle ``t`` comes from the ``L`` and ``v`` of one cycle between
 ``t - ND - 1`` and ``t - 2``, so it is exact whenever both have been steady
 over those cycles. A write of SUST_LIMIT or a new voltage code reaches
-``dom_sust_pwr_o`` within ``ND + 1`` cycles. The voltage code reads 255
-from reset until the sequencer's first voltage acknowledge, and the limit
-power follows it like any other code.
+``dom_sust_pwr_o`` within ``ND + 1`` cycles. The limit power follows the
+check code ``u[d]``, so it uses BOOT_VCODE until the first acknowledge and
+the lower code during a voltage handshake.
 
 The cap is not recomputed on such a change. It keeps the value of its last
 computation, clamped to the ``PL`` of its cycle ``a``, until the next bucket.
@@ -452,3 +503,11 @@ that every cap lies between ``cap_min`` and the lower of ``cap_max`` and
 ``PL``, that ``dom_sust_pwr_o[d]`` is the exact limit power once ``L`` and
 ``v`` of the domain have been steady for ``ND + 2`` cycles, and that
 ``peak_thr_o`` is the OR of the rail and socket flags.
+
+For the check code it asserts that ``u[d]`` is never above ``b[d]``, equals
+``b[d]`` while no request is open and ``boot_vcode_i[d]`` while the rail is
+unknown and no request is open, and is never above the requested code while
+a request is open. It also asserts that ``k[d]`` never falls, rises only
+after a cycle with ``req`` and ``ack`` high, and that such a cycle is
+followed by ``k[d]`` at 1 and the acknowledged code on
+``dom_state_i[d].vcode``.
