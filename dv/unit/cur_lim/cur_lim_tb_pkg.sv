@@ -29,6 +29,10 @@ package cur_lim_tb_pkg;
     bit window;
     bit bucket;
     int vcode[ND];
+    int boot_vcode[ND];
+    bit vr_req[ND];
+    int vr_code[ND];
+    bit vr_ack[ND];
     int peak_limit[ND];
     int sust_limit[ND];
     int cap_min[ND];
@@ -74,6 +78,7 @@ package cur_lim_tb_pkg;
     bit sust[ND];
 
     // Internal state
+    bit known[ND];
     int total[NC];
     longint unsigned cycle;
     longint unsigned live_cur[ND];
@@ -86,6 +91,10 @@ package cur_lim_tb_pkg;
     ev_t events[longint unsigned][$];
 
     // Coverage
+    int n_rail_boot;
+    int n_rail_lower;
+    int n_rail_known;
+    int n_take;
     int n_rail_set;
     int n_rail_clr;
     int n_rail_hold;
@@ -110,6 +119,7 @@ package cur_lim_tb_pkg;
 
     function void reset();
       foreach (rail[d]) begin
+        known[d] = 0;
         rail[d] = 0;
         dom_cur[d] = 0;
         cap[d] = 0;
@@ -180,8 +190,44 @@ package cur_lim_tb_pkg;
       return s;
     endfunction
 
+    // Voltage code of every check: the boot code until the first acknowledge
+    // is taken, then the state code, and the requested code while a request
+    // is open and lower
+    function int check_code(cur_inputs pins, int d);
+      int base;
+      base = known[d] ? pins.vcode[d] : pins.boot_vcode[d];
+      if (pins.vr_req[d] && pins.vr_code[d] < base) return pins.vr_code[d];
+      return base;
+    endfunction
+
+    // Inputs as the checks see them, the check code in place of the state code
+    function cur_inputs check_view(cur_inputs pins);
+      cur_inputs view;
+      view = new pins;
+      foreach (view.vcode[d]) view.vcode[d] = check_code(pins, d);
+      if (pins.est_valid) begin
+        int d = pins.est_core / CPD;
+        if (!known[d]) n_rail_boot++;
+        else n_rail_known++;
+        if (view.vcode[d] < (known[d] ? pins.vcode[d] : pins.boot_vcode[d])) n_rail_lower++;
+      end
+      return view;
+    endfunction
+
+    // A rail is known from the edge that takes its first acknowledge
+    function void take_acks(cur_inputs pins);
+      foreach (known[d]) begin
+        if (pins.vr_req[d] && pins.vr_ack[d]) begin
+          known[d] = 1;
+          n_take++;
+        end
+      end
+    endfunction
+
     // Process the inputs of this cycle, ahead of the clock edge
-    function void edge_step(cur_inputs in);
+    function void edge_step(cur_inputs pins);
+      cur_inputs in = check_view(pins);
+
       // Limit power of one domain per cycle, in index order from the first cycle after reset
       begin
         ev_t lp;
@@ -363,6 +409,7 @@ package cur_lim_tb_pkg;
         end
         events.delete(cycle);
       end
+      take_acks(pins);
       cycle++;
     endfunction
 

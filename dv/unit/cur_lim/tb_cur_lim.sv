@@ -11,7 +11,10 @@ module tb_cur_lim;
   tick_t                 tick;
   glob_regs_t            glob;
   dom_regs_t  [ND-1:0]   dom_regs;
+  vcode_t     [ND-1:0]   boot_vcode;
   dom_state_t [ND-1:0]   dom_state;
+  vr_req_t    [ND-1:0]   vr_req;
+  vr_rsp_t    [ND-1:0]   vr_rsp;
   est_rec_t              est;
   cur_t                  plat;
   logic       [ND-1:0]   peak_thr;
@@ -28,7 +31,10 @@ module tb_cur_lim;
       .tick_i          (tick),
       .glob_i          (glob),
       .dom_i           (dom_regs),
+      .boot_vcode_i    (boot_vcode),
       .dom_state_i     (dom_state),
+      .vr_req_i        (vr_req),
+      .vr_rsp_i        (vr_rsp),
       .est_i           (est),
       .plat_cur_limit_i(plat),
       .peak_thr_o      (peak_thr),
@@ -56,6 +62,9 @@ module tb_cur_lim;
   bit        check_caps;
   int        since_bucket;
   int        min_bucket;
+  bit        boot_at_state;
+  int        vr_rate;
+  int        vr_wait[ND];
 
   task automatic fail(string what);
     errors++;
@@ -103,6 +112,48 @@ module tb_cur_lim;
       dom_state[d] = '0;
       dom_state[d].vcode = vcode_t'(in.vcode[d]);
       dom_state[d].ratio = ratio_t'(d);
+      boot_vcode[d] = vcode_t'(in.boot_vcode[d]);
+      vr_req[d].req = in.vr_req[d];
+      vr_req[d].code = vcode_t'(in.vr_code[d]);
+      vr_rsp[d].ack = in.vr_ack[d];
+    end
+  endtask
+
+  // Regulator handshakes as the sequencer runs them. A request driven with its
+  // acknowledge in the last cycle was taken at the edge, so the state code now
+  // shows the requested code and the request is down. With vr_rate 0 only the
+  // directed cases move the handshakes.
+  task automatic regulator_step();
+    for (int d = 0; d < ND; d++) begin
+      if (vr_req[d].req && vr_rsp[d].ack) begin
+        in.vcode[d] = int'(vr_req[d].code);
+        in.vr_req[d] = 0;
+        vr_wait[d] = $urandom_range(0, 8);
+      end else if (vr_rate == 0) begin
+        continue;
+      end else if (vr_wait[d] > 0) begin
+        vr_wait[d]--;
+      end else if (in.vr_req[d]) begin
+        in.vr_ack[d] = 1;
+      end else if (in.vr_ack[d]) begin
+        in.vr_ack[d] = 0;
+      end else if ($urandom_range(0, 999) < vr_rate) begin
+        in.vr_req[d] = 1;
+        in.vr_code[d] = $urandom_range(100, 255);
+        if ($urandom_range(0, 49) == 0) in.vr_code[d] = $urandom_range(0, 99);
+        vr_wait[d] = $urandom_range(0, 60);
+      end
+    end
+    // The older directed cases set the state code alone and keep their voltage
+    if (boot_at_state) foreach (in.boot_vcode[d]) in.boot_vcode[d] = in.vcode[d];
+  endtask
+
+  // A reset drops every request, an acknowledge still high falls later
+  task automatic regulator_reset();
+    foreach (in.vr_req[d]) begin
+      in.vr_req[d] = 0;
+      vr_req[d].req = 1'b0;
+      vr_wait[d] = $urandom_range(0, 8);
     end
   endtask
 
@@ -112,6 +163,7 @@ module tb_cur_lim;
       model.show(in);
       check_outputs();
     end
+    if (rst_n) regulator_step();
     drive();
     if (rst_n) model.edge_step(in);
   endtask
@@ -144,6 +196,7 @@ module tb_cur_lim;
     @(negedge clk);
     rst_n = 1'b0;
     model.reset();
+    regulator_reset();
     repeat (cycles) @(negedge clk);
     #0.1ns;
     rst_n = 1'b1;
@@ -457,42 +510,140 @@ module tb_cur_lim;
     for (int d = 0; d < ND; d++) set_domain_power(d, each);
   endtask
 
-  // The reset code 255 is evaluated as 1.275 V from the first record
-  task automatic directed_reset_code();
-    $display("phase: directed rail check at the reset voltage code");
+  // Directed rail cases run on explicit boot codes with no random handshakes
+  task automatic rail_case_start(int boot, int state, int limit);
     window_cycles = 400;
     win_left = 1000000;
     bucket_every = 1000;
+    boot_at_state = 0;
+    vr_rate = 0;
     in.est_valid = 0;
     in.hyst = 4;
     in.plat = 65535;
     for (int d = 0; d < ND; d++) begin
-      in.vcode[d] = 255;
-      in.peak_limit[d] = 10;
+      in.vcode[d] = state;
+      in.boot_vcode[d] = boot;
+      in.vr_ack[d] = 0;
+      in.peak_limit[d] = limit;
       in.sust_limit[d] = 65535;
       in.cap_min[d] = 0;
       in.cap_max[d] = 24'hFFFFFF;
     end
     do_reset(3);
+  endtask
 
-    // 10 units at code 255 is 204 power units, and one more sets
-    send_record(0, 204);
+  // Return the handshakes to idle and the boot codes to the state codes
+  task automatic rail_case_end();
+    regulator_reset();
+    foreach (in.vr_ack[d]) in.vr_ack[d] = 0;
+    boot_at_state = 1;
+  endtask
+
+  // A rail that boots at the lowest code of the reset V/F table (60) with no
+  // voltage handshake. The state code reads 255 until the first acknowledge.
+  task automatic directed_boot_code();
+    $display("phase: directed rail check at the boot code");
+    rail_case_start(60, 255, 100);
+
+    // 100 units are 480 power units at code 60 and 2040 at code 255
+    send_record(0, 480);
     idle(4);
-    if (peak_thr != '0) fail("reset code: rail set at exactly 204 power units");
+    if (peak_thr != '0) fail("boot code: rail set at exactly 480 power units");
     send_record(1, 1);
     repeat (3) cycle_step();
-    if (peak_thr != '0) fail("reset code: rail set before 4 cycles");
+    if (peak_thr != '0) fail("boot code: rail set before 4 cycles");
     cycle_step();
-    if (peak_thr != 8'h01) fail("reset code: rail not set at 205 power units and code 255");
+    if (peak_thr != 8'h01)
+      fail("boot code: rail not set at 481 power units, above the limit at code 60");
 
-    // Release limit 6 units is 122.4 power units
-    send_record(1, 0);
-    send_record(0, 123);
+    // The first request, to code 200, leaves the check at the lower boot code
+    in.vr_req[0] = 1;
+    in.vr_code[0] = 200;
+    idle(2);
+    send_record(1, 1);
     idle(4);
-    if (peak_thr != 8'h01) fail("reset code: rail cleared at 123 power units");
-    send_record(0, 122);
+    if (peak_thr != 8'h01) fail("boot code: rail released at code 200 while the request is open");
+
+    // A record in the cycle that takes the acknowledge still sees code 60,
+    // the record in the next cycle sees code 200 and releases
+    in.vr_ack[0] = 1;
+    send_record(1, 1);
+    send_record(1, 1);
+    repeat (3) cycle_step();
+    if (peak_thr != 8'h01) fail("boot code: rail released by the record of the acknowledge cycle");
+    cycle_step();
+    if (peak_thr != '0) fail("boot code: rail kept after the acknowledge of code 200");
+    in.vr_ack[0] = 0;
+
+    // A first request below the boot code is used while it is open, 400
+    // power units are over 100 units at code 40 and below them at code 60
+    send_record(4, 400);
     idle(4);
-    if (peak_thr != '0) fail("reset code: rail kept at 122 power units");
+    if (peak_thr != '0) fail("boot code: domain 1 set at 400 power units and code 60");
+    in.vr_req[1] = 1;
+    in.vr_code[1] = 40;
+    send_record(5, 0);
+    idle(4);
+    if (peak_thr != 8'h02) fail("boot code: domain 1 not set at the requested code 40");
+    rail_case_end();
+  endtask
+
+  // A voltage lowering from 200 to 180 near the limit, then a raise to 220
+  task automatic directed_lowering();
+    $display("phase: directed rail check during voltage handshakes");
+    rail_case_start(60, 255, 1000);
+
+    // Bring domain 2 to code 200 with one handshake
+    in.vr_req[2] = 1;
+    in.vr_code[2] = 200;
+    in.vr_ack[2] = 1;
+    idle(2);
+    in.vr_ack[2] = 0;
+    idle(2);
+
+    // 15000 power units against 1000 units, 16000 at code 200 and 14400 at 180
+    set_domain_power(2, 3750);
+    idle(4);
+    if (peak_thr != '0) fail("lowering: rail set at 15000 power units and code 200");
+    in.vr_req[2] = 1;
+    in.vr_code[2] = 180;
+    send_record(8, 3750);
+    repeat (3) cycle_step();
+    if (peak_thr != '0) fail("lowering: rail set before 4 cycles");
+    cycle_step();
+    if (peak_thr != 8'h04) fail("lowering: rail not set at code 180 while the lowering is open");
+
+    // The acknowledge keeps code 180
+    in.vr_ack[2] = 1;
+    idle(1);
+    in.vr_ack[2] = 0;
+    send_record(9, 3750);
+    idle(4);
+    if (peak_thr != 8'h04) fail("lowering: rail released after the acknowledge of code 180");
+
+    // A raise to 220 keeps code 180 until its acknowledge, then releases
+    in.vr_req[2] = 1;
+    in.vr_code[2] = 220;
+    send_record(10, 3750);
+    idle(4);
+    if (peak_thr != 8'h04) fail("raise: rail released at code 220 while the raise is open");
+    in.vr_ack[2] = 1;
+    idle(1);
+    in.vr_ack[2] = 0;
+    send_record(11, 3750);
+    idle(4);
+    if (peak_thr != '0) fail("raise: rail kept after the acknowledge of code 220");
+    rail_case_end();
+  endtask
+
+  // Boot codes and regulator handshakes of a random phase
+  task automatic random_rails(int phase);
+    boot_at_state = 0;
+    vr_rate = (phase % 3 == 2) ? 0 : 2;
+    for (int d = 0; d < ND; d++) begin
+      in.boot_vcode[d] = $urandom_range(60, 255);
+      if ($urandom_range(0, 7) == 0) in.boot_vcode[d] = 0;
+    end
   endtask
 
   // Socket projection after a low window, written from the specification.
@@ -616,6 +767,8 @@ module tb_cur_lim;
     min_bucket = 312;
     bucket_every = 2;
     est_rate = 20;
+    boot_at_state = 1;
+    vr_rate = 0;
     rst_n = 1'b0;
     in.est_valid = 0;
     in.est_core = 0;
@@ -634,6 +787,11 @@ module tb_cur_lim;
       in.cap_min[d] = 0;
       in.cap_max[d] = 24'hFFFFFF;
       dom_level[d] = 0;
+      in.boot_vcode[d] = 200;
+      in.vr_req[d] = 0;
+      in.vr_code[d] = 0;
+      in.vr_ack[d] = 0;
+      vr_wait[d] = 0;
     end
     drive();
     do_reset(5);
@@ -641,7 +799,8 @@ module tb_cur_lim;
     directed();
     directed_limit_power();
 
-    directed_reset_code();
+    directed_boot_code();
+    directed_lowering();
     directed_projection();
     directed_wake_no_limit();
     directed_sustained();
@@ -659,6 +818,7 @@ module tb_cur_lim;
         check_caps = 0;
       end
       random_registers();
+      random_rails(phase);
       if (phase % 2 == 1) in.vcode[phase % ND] = 0;
       window_changes = (phase != 5);
       if (phase == 5) in.sust_window = 64;
@@ -681,6 +841,11 @@ module tb_cur_lim;
     check_caps = 1;
     random_phase(10000);
     $display("progress: recovery from short buckets done, %0d checks, %0d errors", checks, errors);
+    $display("coverage: rail at the boot code %0d, after the first acknowledge %0d, below the base at a requested code %0d, acknowledges taken %0d",
+             model.n_rail_boot, model.n_rail_known, model.n_rail_lower, model.n_take);
+    if (model.n_rail_boot == 0 || model.n_rail_known == 0 || model.n_rail_lower == 0 ||
+        model.n_take == 0)
+      fail("a voltage rule of the checks was never exercised");
 
     $display("coverage: rail set %0d clear %0d hold %0d no-voltage %0d", model.n_rail_set,
              model.n_rail_clr, model.n_rail_hold, model.n_rail_vzero);
