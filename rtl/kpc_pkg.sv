@@ -415,8 +415,8 @@ package kpc_pkg;
   localparam map_addr_t MapPartSize = 16'h8000;
   localparam map_addr_t MapPartStride = 16'h1000;
 
-  // Registers per block, the writable ones first. BOOT_VCODE came later and
-  // is the one writable domain word after the read-only ones.
+  // Registers per block, the writable ones first, except BOOT_VCODE, the one
+  // writable domain word after the read-only ones
   localparam int unsigned MapGlobWords = 35;
   localparam int unsigned MapDomWords = 15;
   localparam int unsigned MapDomRwWords = 8;
