@@ -33,7 +33,7 @@ module kpc_cur_lim_sust
   localparam int unsigned ScaleW = 13;
   localparam int unsigned ScaleShift = 16;
   localparam int unsigned RawW = QvW + ScaleW;
-  // 0.08 W per A and code, scaled by 2^16 and rounded down so the cap errs low
+  // 0.08 W per A and code, scaled by 2^16 and rounded down so the power errs low
   localparam logic [ScaleW-1:0] PwrPerCurCode = ScaleW'(5242);
 
   typedef logic [BucketW-1:0] bucket_t;
@@ -41,6 +41,7 @@ module kpc_cur_lim_sust
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [RingCountW-1:0] ring_count_t;
   typedef logic [WlnW-1:0] wln_t;
+  typedef logic [QvW-1:0] qv_t;
   typedef logic [RawW-1:0] raw_t;
 
   typedef enum logic [1:0] {
@@ -55,9 +56,7 @@ module kpc_cur_lim_sust
     CapWindow,
     CapHeadroom,
     CapStart,
-    CapWait,
-    CapScale,
-    CapWrite
+    CapWait
   } cap_state_e;
 
   // Bucket accumulators
@@ -89,20 +88,24 @@ module kpc_cur_lim_sust
   bucket_t                      head_q;
   cur_t                         limit_q;
   time_t                        divisor_q;
-  vcode_t                       vcode_q;
-  logic        [       QvW-1:0] qv_q;
-  logic                         active_q;
-  raw_t                         raw_q;
-  pwr_t                         limit_pwr_q;
+  cur_t        [        ND-1:0] allow_q;
+  logic        [        ND-1:0] allow_valid_q;
+  logic        [        ND-1:0] allow_active_q;
+
+  // Conversion pipeline state
+  dom_idx_t                     conv_dom_q;
+  dom_idx_t                     conv_write_dom_q;
+  qv_t                          conv_limit_qv_q;
+  qv_t                          conv_allow_qv_q;
+  pwr_t                         conv_min_q;
+  pwr_t                         conv_max_q;
+  logic                         conv_min_over_max_q;
+  logic                         conv_valid_q;
+  logic                         conv_active_q;
   pwr_t        [        ND-1:0] cap_q;
   pwr_t        [        ND-1:0] sust_pwr_q;
   logic        [        ND-1:0] cap_valid_q;
   logic        [        ND-1:0] sust_q;
-
-  // Limit power refresh state
-  dom_idx_t                     conv_dom_q;
-  dom_idx_t                     conv_write_dom_q;
-  logic        [       QvW-1:0] conv_qv_q;
 
   logic                         close;
   logic                         restart;
@@ -125,11 +128,11 @@ module kpc_cur_lim_sust
   logic                         div_done;
   bucket_t                      div_quot;
   cur_t                         allowed;
-  pwr_t                         raw_pwr;
-  pwr_t                         cap_lo;
-  pwr_t                         cap_hi;
+  raw_t                         limit_raw;
+  raw_t                         allow_raw;
+  pwr_t                         limit_pwr;
+  pwr_t                         allow_pwr;
   pwr_t                         cap_next;
-  raw_t                         conv_raw;
 
   // Accumulate each window's currents into the bucket, saturating
   for (genvar d = 0; d < ND; d++) begin : g_acc
@@ -260,7 +263,7 @@ module kpc_cur_lim_sust
   assign run_wide  = wln_t'(run_q[cap_dom_q]);
   assign head_full = (wln_q > run_wide) ? wln_q - run_wide : '0;
 
-  // Cap engine, one domain at a time through the divider
+  // Allowance of one domain at a time through the divider
   assign div_start = (cap_state_q == CapStart);
 
   kpc_div #(
@@ -278,33 +281,22 @@ module kpc_cur_lim_sust
   );
 
   // Allow no more than the limit, so no bucket borrows from later ones
-  assign allowed  = (div_quot > bucket_t'(limit_q)) ? limit_q : cur_t'(div_quot);
-  assign raw_pwr  = pwr_t'(raw_q >> ScaleShift);
-
-  // Clamp to the management range, then to the limit's own power
-  assign cap_lo   = (raw_pwr < cap_min_i[cap_dom_q]) ? cap_min_i[cap_dom_q] : raw_pwr;
-  assign cap_hi   = (cap_lo > cap_max_i[cap_dom_q]) ? cap_max_i[cap_dom_q] : cap_lo;
-  assign cap_next = (cap_hi > limit_pwr_q) ? limit_pwr_q : cap_hi;
+  assign allowed = (div_quot > bucket_t'(limit_q)) ? limit_q : cur_t'(div_quot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_state_q  <= CapIdle;
-      cap_dom_q    <= '0;
-      again_q      <= 1'b0;
-      eff_window_q <= '0;
-      ln_q         <= '0;
-      wln_q        <= '0;
-      head_q       <= '0;
-      limit_q      <= '0;
-      divisor_q    <= '0;
-      vcode_q      <= '0;
-      qv_q         <= '0;
-      active_q     <= 1'b0;
-      raw_q        <= '0;
-      limit_pwr_q  <= '0;
-      cap_q        <= '0;
-      cap_valid_q  <= '0;
-      sust_q       <= '0;
+      cap_state_q    <= CapIdle;
+      cap_dom_q      <= '0;
+      again_q        <= 1'b0;
+      eff_window_q   <= '0;
+      ln_q           <= '0;
+      wln_q          <= '0;
+      head_q         <= '0;
+      limit_q        <= '0;
+      divisor_q      <= '0;
+      allow_q        <= '0;
+      allow_valid_q  <= '0;
+      allow_active_q <= '0;
     end else begin
       if (ring_done_q && cap_state_q != CapIdle) begin
         again_q <= 1'b1;
@@ -321,49 +313,36 @@ module kpc_cur_lim_sust
           ln_q        <= LnW'(sust_limit_i[cap_dom_q]) * LnW'(bucket_windows_i);
           limit_q     <= sust_limit_i[cap_dom_q];
           divisor_q   <= bucket_windows_i;
-          vcode_q     <= vcode_i[cap_dom_q];
           cap_state_q <= CapWindow;
         end
         CapWindow: begin
           wln_q       <= wln_t'(ln_q) * wln_t'(eff_window_q);
           cap_state_q <= CapHeadroom;
         end
-        // Convert the limit itself while the divider runs
         CapHeadroom: begin
           head_q      <= (head_full > wln_t'({BucketW{1'b1}})) ? '1 : bucket_t'(head_full);
-          qv_q        <= QvW'(limit_q) * QvW'(vcode_q);
           cap_state_q <= CapStart;
         end
         CapStart: begin
-          raw_q       <= raw_t'(qv_q) * raw_t'(PwrPerCurCode);
           cap_state_q <= CapWait;
         end
+        // Store the allowance as a current, the pipeline below converts it
         CapWait: begin
-          limit_pwr_q <= raw_pwr;
           if (div_done) begin
-            qv_q        <= QvW'(allowed) * QvW'(vcode_q);
-            active_q    <= (allowed < limit_q);
-            cap_state_q <= CapScale;
-          end
-        end
-        CapScale: begin
-          raw_q       <= raw_t'(qv_q) * raw_t'(PwrPerCurCode);
-          cap_state_q <= CapWrite;
-        end
-        CapWrite: begin
-          cap_q[cap_dom_q]       <= cap_next;
-          cap_valid_q[cap_dom_q] <= 1'b1;
-          sust_q[cap_dom_q]      <= active_q;
-          if (cap_dom_q != dom_idx_t'(ND - 1)) begin
-            cap_dom_q   <= cap_dom_q + 1'b1;
-            cap_state_q <= CapProduct;
-          end else if (again_q || ring_done_q) begin
-            again_q      <= 1'b0;
-            cap_dom_q    <= '0;
-            eff_window_q <= next_eff;
-            cap_state_q  <= CapProduct;
-          end else begin
-            cap_state_q <= CapIdle;
+            allow_q[cap_dom_q]        <= allowed;
+            allow_valid_q[cap_dom_q]  <= 1'b1;
+            allow_active_q[cap_dom_q] <= (allowed < limit_q);
+            if (cap_dom_q != dom_idx_t'(ND - 1)) begin
+              cap_dom_q   <= cap_dom_q + 1'b1;
+              cap_state_q <= CapProduct;
+            end else if (again_q || ring_done_q) begin
+              again_q      <= 1'b0;
+              cap_dom_q    <= '0;
+              eff_window_q <= next_eff;
+              cap_state_q  <= CapProduct;
+            end else begin
+              cap_state_q <= CapIdle;
+            end
           end
         end
         default: cap_state_q <= CapIdle;
@@ -371,21 +350,63 @@ module kpc_cur_lim_sust
     end
   end
 
-  // Convert one domain's limit per cycle, in index order. The power does not
-  // wait for a bucket, so the first allocation and every new voltage see it.
-  assign conv_raw = raw_t'(conv_qv_q) * raw_t'(PwrPerCurCode);
+  // Convert one domain per cycle, in index order. The powers do not wait for
+  // a bucket, so the first allocation and every new voltage see them.
+  assign limit_raw = raw_t'(conv_limit_qv_q) * raw_t'(PwrPerCurCode);
+  assign allow_raw = raw_t'(conv_allow_qv_q) * raw_t'(PwrPerCurCode);
+  assign limit_pwr = pwr_t'(limit_raw >> ScaleShift);
+  assign allow_pwr = pwr_t'(allow_raw >> ScaleShift);
 
+  // Raise to the minimum, lower to the maximum, then to the limit power. The
+  // compares all run side by side after the scaling, so the clamp adds one
+  // compare and a mux to that stage and no chain of three.
+  always_comb begin
+    if (conv_min_over_max_q || allow_pwr > conv_max_q) begin
+      cap_next = (conv_max_q > limit_pwr) ? limit_pwr : conv_max_q;
+    end else if (allow_pwr < conv_min_q) begin
+      cap_next = (conv_min_q > limit_pwr) ? limit_pwr : conv_min_q;
+    end else begin
+      cap_next = (allow_pwr > limit_pwr) ? limit_pwr : allow_pwr;
+    end
+  end
+
+  // Read one domain at its present voltage code
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      conv_dom_q       <= '0;
-      conv_write_dom_q <= '0;
-      conv_qv_q        <= '0;
-      sust_pwr_q       <= '0;
+      conv_dom_q          <= '0;
+      conv_write_dom_q    <= '0;
+      conv_limit_qv_q     <= '0;
+      conv_allow_qv_q     <= '0;
+      conv_min_q          <= '0;
+      conv_max_q          <= '0;
+      conv_min_over_max_q <= 1'b0;
+      conv_valid_q        <= 1'b0;
+      conv_active_q       <= 1'b0;
     end else begin
-      conv_dom_q                   <= (conv_dom_q == dom_idx_t'(ND - 1)) ? '0 : conv_dom_q + 1'b1;
-      conv_write_dom_q             <= conv_dom_q;
-      conv_qv_q                    <= QvW'(sust_limit_i[conv_dom_q]) * QvW'(vcode_i[conv_dom_q]);
-      sust_pwr_q[conv_write_dom_q] <= pwr_t'(conv_raw >> ScaleShift);
+      conv_dom_q          <= (conv_dom_q == dom_idx_t'(ND - 1)) ? '0 : conv_dom_q + 1'b1;
+      conv_write_dom_q    <= conv_dom_q;
+      conv_limit_qv_q     <= qv_t'(sust_limit_i[conv_dom_q]) * qv_t'(vcode_i[conv_dom_q]);
+      conv_allow_qv_q     <= qv_t'(allow_q[conv_dom_q]) * qv_t'(vcode_i[conv_dom_q]);
+      conv_min_q          <= cap_min_i[conv_dom_q];
+      conv_max_q          <= cap_max_i[conv_dom_q];
+      conv_min_over_max_q <= (cap_min_i[conv_dom_q] > cap_max_i[conv_dom_q]);
+      conv_valid_q        <= allow_valid_q[conv_dom_q];
+      conv_active_q       <= allow_active_q[conv_dom_q];
+    end
+  end
+
+  // Publish its scaled and clamped powers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_q       <= '0;
+      sust_pwr_q  <= '0;
+      cap_valid_q <= '0;
+      sust_q      <= '0;
+    end else begin
+      sust_pwr_q[conv_write_dom_q]  <= limit_pwr;
+      cap_q[conv_write_dom_q]       <= cap_next;
+      cap_valid_q[conv_write_dom_q] <= conv_valid_q;
+      sust_q[conv_write_dom_q]      <= conv_valid_q && conv_active_q;
     end
   end
 
@@ -418,51 +439,111 @@ module kpc_cur_lim_sust
   a_div_idle_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy);
 
-  a_cap_within_bounds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cap_state_q == CapWrite |-> cap_next <= cap_max_i[cap_dom_q] && cap_next <= limit_pwr_q
-      && (cap_next >= cap_min_i[cap_dom_q] || cap_min_i[cap_dom_q] > cap_max_i[cap_dom_q]
-      || cap_min_i[cap_dom_q] > limit_pwr_q));
-
   a_allowance_within_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cap_state_q == CapWait && div_done |-> allowed <= limit_q);
 
-  a_cap_within_limit_power :
+  a_cap_within_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cap_state_q == CapWrite |-> raw_pwr <= limit_pwr_q);
+      cap_next <= conv_max_q && cap_next <= limit_pwr
+      && (cap_next >= conv_min_q || conv_min_q > conv_max_q || conv_min_q > limit_pwr));
 
-  // Count the cycles in which each domain's limit and code held still
+  a_no_cap_before_allowance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((cap_valid_q | sust_q) & ~allow_valid_q) == '0);
+
+  // Reference conversion and clamp, in the order of the specification
+  function automatic logic [63:0] ref_power(logic [63:0] current, logic [63:0] code);
+    return (current * code * 64'd5242) >> 16;
+  endfunction
+
+  function automatic logic [63:0] ref_cap(logic [63:0] allowance, logic [63:0] limit,
+                                          logic [63:0] code, logic [63:0] lowest,
+                                          logic [63:0] highest);
+    logic [63:0] cap;
+    cap = ref_power(allowance, code);
+    if (cap < lowest) cap = lowest;
+    if (cap > highest) cap = highest;
+    if (cap > ref_power(limit, code)) cap = ref_power(limit, code);
+    return cap;
+  endfunction
+
+  // Count the cycles in which each domain's conversion inputs held still
   localparam int unsigned SteadyW = unsigned'($clog2(ND + 3));
   typedef logic [SteadyW-1:0] steady_t;
 
   cur_t    [ND-1:0] past_limit_q;
   vcode_t  [ND-1:0] past_vcode_q;
+  pwr_t    [ND-1:0] past_min_q;
+  pwr_t    [ND-1:0] past_max_q;
+  cur_t    [ND-1:0] past_allow_q;
+  logic    [ND-1:0] past_valid_q;
+  logic    [ND-1:0] past_active_q;
   steady_t [ND-1:0] steady_q;
+  steady_t [ND-1:0] cap_steady_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_limit_q <= '0;
-      past_vcode_q <= '0;
-      steady_q     <= '0;
+      past_limit_q  <= '0;
+      past_vcode_q  <= '0;
+      past_min_q    <= '0;
+      past_max_q    <= '0;
+      past_allow_q  <= '0;
+      past_valid_q  <= '0;
+      past_active_q <= '0;
+      steady_q      <= '0;
+      cap_steady_q  <= '0;
     end else begin
-      past_limit_q <= sust_limit_i;
-      past_vcode_q <= vcode_i;
+      past_limit_q  <= sust_limit_i;
+      past_vcode_q  <= vcode_i;
+      past_min_q    <= cap_min_i;
+      past_max_q    <= cap_max_i;
+      past_allow_q  <= allow_q;
+      past_valid_q  <= allow_valid_q;
+      past_active_q <= allow_active_q;
       for (int unsigned d = 0; d < ND; d++) begin
         if (sust_limit_i[d] != past_limit_q[d] || vcode_i[d] != past_vcode_q[d]) begin
           steady_q[d] <= '0;
         end else if (steady_q[d] != steady_t'(ND + 2)) begin
           steady_q[d] <= steady_q[d] + 1'b1;
         end
+        if (sust_limit_i[d] != past_limit_q[d] || vcode_i[d] != past_vcode_q[d]
+            || cap_min_i[d] != past_min_q[d] || cap_max_i[d] != past_max_q[d]
+            || allow_q[d] != past_allow_q[d] || allow_valid_q[d] != past_valid_q[d]
+            || allow_active_q[d] != past_active_q[d]) begin
+          cap_steady_q[d] <= '0;
+        end else if (cap_steady_q[d] != steady_t'(ND + 2)) begin
+          cap_steady_q[d] <= cap_steady_q[d] + 1'b1;
+        end
       end
     end
   end
 
   for (genvar d = 0; d < ND; d++) begin : g_steady
+    logic [63:0] steady_limit_pwr;
+    logic [63:0] steady_cap;
+
+    assign steady_limit_pwr = ref_power(64'(past_limit_q[d]), 64'(past_vcode_q[d]));
+    assign steady_cap = ref_cap(
+        64'(past_allow_q[d]),
+        64'(past_limit_q[d]),
+        64'(past_vcode_q[d]),
+        64'(past_min_q[d]),
+        64'(past_max_q[d])
+    );
+
+    a_cap_within_limit_power :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cap_valid_q[d] |-> cap_q[d] <= sust_pwr_q[d]);
+
     a_limit_power_steady :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        steady_q[d] >= steady_t'(ND + 1) |-> 64'(dom_sust_pwr_o[d])
-        == (64'(past_limit_q[d]) * 64'(past_vcode_q[d]) * 64'd5242) >> 16);
+        steady_q[d] >= steady_t'(ND + 1) |-> 64'(dom_sust_pwr_o[d]) == steady_limit_pwr);
+
+    a_cap_steady :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cap_steady_q[d] >= steady_t'(ND + 1) && past_valid_q[d]
+        |-> 64'(dom_cap_o[d]) == steady_cap && sust_active_o[d] == past_active_q[d]);
   end
 `endif
 

@@ -343,8 +343,9 @@ Domain caps
 
 Each domain d contains the cores d*4 to d*4+3. Let Q be the sum of their
 guaranteed parts, T the sum of their totals, C = ``dom_cap_i[d]`` and
-S = ``dom_sust_pwr_i[d]``. The cap C follows the sustained-current allowance
-of the present bucket and can fall well below S after a burst. The guaranteed
+S = ``dom_sust_pwr_i[d]``. The cap C is the sustained-current allowance of
+the present bucket at the present voltage and can fall well below S after a
+burst. The guaranteed
 parts give way only to the larger of the two, G = max(C, S), so one tenant's
 burst never takes another tenant's guarantee while the guarantees fit the
 rail's sustained limit. The surplus parts get what C leaves after the
@@ -353,12 +354,14 @@ guaranteed parts.
 The rule is the same in every allocation, the first after reset included.
 The current limiter converts S from the SUST_LIMIT register and the present
 voltage code a few cycles after reset and keeps it current, while C stays at
-the domain's CAP_MAX until the first bucket's cap is computed (see Current
-limits, Limit power). The first allocations after reset therefore keep
-guarantees whole up to max(CAP_MAX, S). A change of SUST_LIMIT or of the
-voltage code between two caps moves S within ``Cfg.NumDomains`` + 1 cycles
-(9 at full size) and C only at the next bucket. Each allocation uses both
-inputs as they are in the cycle after its strobe.
+the domain's CAP_MAX until the first bucket's allowance is converted (see
+Current limits, Cap and limit power). The first allocations after reset
+therefore keep guarantees whole up to max(CAP_MAX, S). From then on C never
+exceeds S. A change of the voltage code between two buckets moves both S and
+C within ``Cfg.NumDomains`` + 1 cycles (9 at full size). A change of
+SUST_LIMIT moves S within the same time and C only where S now clamps it,
+and the allowance behind C changes at the next bucket. Each allocation uses
+both inputs as they are in the cycle after its strobe.
 
 .. list-table::
    :header-rows: 1

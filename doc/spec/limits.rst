@@ -16,17 +16,17 @@ level.
 
 The sustained limit sums each window's domain currents into 1 ms buckets,
 keeps the last 64 buckets of all eight domains in one single-port RAM, and
-once per bucket sets each domain's budget cap ``dom_cap_o[d]`` for the
-allocator from the headroom left in a moving window of 1 to 64 buckets,
-never above the sustained limit itself. Beside the caps it gives the
-allocator each domain's sustained limit as power at the present voltage,
-refreshed every eight cycles from reset on.
+once per bucket sets each domain's allowed current from the headroom left
+in a moving window of 1 to 64 buckets, never above the sustained limit
+itself. The allowance and the sustained limit are converted to power at the
+present voltage every eight cycles from reset on, and give the allocator
+each domain's budget cap ``dom_cap_o[d]`` and sustained-limit power.
 
 Every register of the unit is reset by the active-low asynchronous block
 reset, and the unit has no other reset. After reset every flag is 0, every
 latest core total, domain power, bucket sum and running sum is 0, the ring
-is empty, every domain current and ``dom_cur_o`` is 0 and the cap divider is
-idle. A record on
+is empty, no domain has an allowance, every domain current and
+``dom_cur_o`` is 0 and the allowance divider is idle. A record on
 ``est_i`` in the first cycle after reset is accepted normally.
 
 Ports
@@ -65,16 +65,22 @@ Ports
        and the socket flag. Reset 0.
    * - ``sust_active_o[d]``
      - out
-     - Sustained limit active in domain ``d``. Reset 0.
+     - Sustained limit active in domain ``d``, the flag ``A`` of its stored
+       allowance, moving with ``dom_cap_o[d]`` (see Cap and limit power).
+       Reset 0.
    * - ``dom_cap_o[d]``
      - out
-     - Domain budget cap, 24 bits, 2^-10 W. ``cap_max`` of the domain until
-       the first cap is computed after reset.
+     - Domain budget cap, 24 bits, 2^-10 W. The stored allowance of domain
+       ``d`` as power at the present domain voltage, clamped, refreshed
+       every ``Cfg.NumDomains`` cycles (see Cap and limit power).
+       ``dom_i[d].cap_max``, combinationally, until the domain's first
+       allowance is converted after reset.
    * - ``dom_sust_pwr_o[d]``
      - out
      - Sustained current limit of domain ``d`` as power at the present
        domain voltage, 24 bits, 2^-10 W, rounded down. Refreshed every
-       ``Cfg.NumDomains`` cycles from reset on (see Limit power). Reset 0.
+       ``Cfg.NumDomains`` cycles from reset on (see Cap and limit power).
+       Reset 0.
    * - ``dom_cur_o[d]``
      - out
      - Window current of domain ``d`` in the last window, 16 bits, 2^-6 A
@@ -298,10 +304,16 @@ updates a running sum per domain.
    * - Averaging length ``w``
      - ``min(W, n+1)`` buckets, the present ones plus the next
 
-The unit then computes the caps of the domains in index order. The
-computation of domain ``d`` starts in cycle ``a = c + 12 + 39*d`` and reads
-``L = dom_i[d].sust_limit``, ``N = glob_i.bucket_windows`` and
-``v = dom_state_i[d].vcode`` in cycle ``a``.
+The ring is a 64-word by 256-bit single-port RAM, one 32-bit bucket per
+domain in each word. The close writes the new word in cycle ``c`` and reads
+the word that leaves the running sum in cycle ``c + 1``. These are the only
+RAM accesses, and no word is read that was not written since the last
+restart.
+
+The unit then computes the allowances of the domains in index order. The
+computation of domain ``d`` starts in cycle ``a = c + 12 + 37*d`` and reads
+``L = dom_i[d].sust_limit`` and ``N = glob_i.bucket_windows`` in cycle
+``a``.
 
 .. list-table::
    :header-rows: 1
@@ -313,19 +325,12 @@ computation of domain ``d`` starts in cycle ``a = c + 12 + 39*d`` and reads
      - ``w * L * N - R[d]``, 0 if negative, then at most ``2^32 - 1``
    * - Allowed current ``Q``
      - ``min(floor(H / N), L)``, and ``L`` when ``N`` is 0
-   * - Power at the voltage
-     - ``floor(Q * v * 5242 / 65536)``
-   * - Limit power ``PL``
-     - ``floor(L * v * 5242 / 65536)``
-   * - Cap
-     - the power raised to ``cap_min``, then lowered to ``cap_max`` and
-       then to ``PL``, ``cap_min`` and ``cap_max`` read in cycle ``a + 38``.
-       ``cap_max`` wins when ``cap_min > cap_max``, and ``PL`` wins over
-       both
-   * - ``sust_active_o[d]``
+   * - Active flag ``A``
      - ``Q < L``
-   * - Visible on ``dom_cap_o[d]`` and ``sust_active_o[d]``
-     - from cycle ``a + 39 = s + 56 + 39*d``, held until the next bucket
+   * - Stored
+     - ``Q`` and ``A`` replace the domain's stored allowance ``Q[d]`` and
+       flag ``A[d]`` at the end of cycle ``a + 36``. Conversions read in
+       cycle ``a + 37`` or later use them
 
 ``Q`` is the average current per window that the domain may draw in the
 next bucket. It is the headroom that keeps the average over that bucket and
@@ -335,36 +340,33 @@ every bucket draws at most its ``Q``, the average over any ``W`` consecutive
 buckets stays at or below the limit. Until ``W`` buckets exist the average
 is taken over the buckets present. Note that ``cap_min`` can let a domain
 draw more than a ``Q`` of 0, and the later allowances do not pay this back.
-The factor ``5242 / 65536`` is 0.08 rounded down, so the cap and ``PL`` are
-at most 0.017 % plus one unit below the exact power. The cap is computed
-from the ring's headroom and is never stepped, so it cannot wind up or run
-past its clamps. ``sust_active_o`` is high when the newest ``w - 1`` buckets
-left less headroom than the limit, so that the next bucket is held below it.
+The allowance is computed from the ring's headroom and is never stepped, so
+it cannot wind up. ``A`` is 1 when the newest
+``w - 1`` buckets left less headroom than the limit, so that the next bucket
+is held below it.
 
-``PL`` is formed on the cap's multiplier while the divider runs, from the
-same ``L`` and ``v`` as the allowance, so the cap never lies above the limit
-power of its own cycle ``a``.
+The allowance is a current and does not depend on the voltage. It is held
+as a current until the next computation of the domain replaces it, and the
+pipeline below converts it at the voltage of every cycle. The current drawn
+under the resulting caps enters the ring like any other and lowers the next
+allowances.
 
-One restoring divider with a 32-bit dividend serves the caps (33 cycles per
-domain), so the last cap changes 324 cycles after the close. This schedule
-holds when buckets are at least 312 cycles apart. With shorter buckets every
-bucket still enters the ring, and a close that arrives while the caps are
-being computed starts another pass from domain 0 when the current pass ends,
-so caps may skip buckets.
+One restoring divider with a 32-bit dividend serves the allowances (33
+cycles per domain), so the last allowance is stored in cycle ``c + 307``.
+This schedule holds when buckets are at least 296 cycles apart. With
+shorter buckets every bucket still enters the ring, and a close that
+arrives while the allowances are being computed starts another pass from
+domain 0 when the current pass ends, so allowances may skip buckets.
 
-After reset, and until its first cap is computed, ``dom_cap_o[d]`` follows
-``dom_i[d].cap_max`` combinationally and ``sust_active_o[d]`` is 0.
+Cap and limit power
+~~~~~~~~~~~~~~~~~~~
 
-Limit power
-~~~~~~~~~~~
-
-``dom_sust_pwr_o[d]`` gives the allocator the power under which the
-sustained limit never clips domain ``d``, the sustained limit at the present
-voltage. It does not wait for a bucket. A two-stage pipeline beside the cap
-engine converts one domain per cycle, in index order and without a pause,
-starting with domain 0 in cycle 0, the first cycle after reset. Domain ``d``
-is therefore read in every cycle ``t`` with ``t mod ND = d``, where ``ND`` is
-``Cfg.NumDomains`` (8 at full size).
+A two-stage pipeline beside the ring converts one domain per cycle, in index
+order and without a pause, starting with domain 0 in cycle 0, the first
+cycle after reset. Domain ``d`` is therefore read in every cycle ``t`` with
+``t mod ND = d``, where ``ND`` is ``Cfg.NumDomains`` (8 at full size). The
+pipeline does not wait for a bucket, so both outputs follow the voltage,
+the sustained limit and the clamps between buckets.
 
 .. list-table::
    :header-rows: 1
@@ -373,36 +375,50 @@ is therefore read in every cycle ``t`` with ``t mod ND = d``, where ``ND`` is
    * - Step
      - Value
    * - Read in cycle ``t``
-     - ``L = dom_i[d].sust_limit`` and ``v = dom_state_i[d].vcode``
-   * - Limit power
-     - ``floor(L * v * 5242 / 65536)``, the same rounding as ``PL``
+     - ``L = dom_i[d].sust_limit``, ``dom_i[d].cap_min``,
+       ``dom_i[d].cap_max``, the voltage code ``u`` that the rail check
+       uses for domain ``d`` in cycle ``t`` (see Rail check), and the
+       stored ``Q[d]`` and ``A[d]``
+   * - Limit power ``PL``
+     - ``floor(L * u * 5242 / 65536)``
+   * - Allowance power ``PQ``
+     - ``floor(Q[d] * u * 5242 / 65536)``
+   * - Cap
+     - ``PQ`` raised to ``cap_min``, then lowered to ``cap_max`` and then to
+       ``PL``. ``cap_max`` wins when ``cap_min > cap_max``, and ``PL`` wins
+       over both
    * - Visible on ``dom_sust_pwr_o[d]``
-     - from cycle ``t + 2`` to cycle ``t + ND + 1``
+     - ``PL``, from cycle ``t + 2`` to cycle ``t + ND + 1``
+   * - Visible on ``dom_cap_o[d]`` and ``sust_active_o[d]``
+     - The cap and ``A[d]``, from cycle ``t + 2`` to cycle ``t + ND + 1``,
+       if the domain has a stored allowance in cycle ``t``
    * - Before the first conversion
-     - 0, in cycles 0 to ``d + 1``
+     - ``dom_sust_pwr_o[d]`` is 0 in cycles 0 to ``d + 1``
+
+Let ``t1`` be the first read of domain ``d`` at or after cycle ``a + 37``
+of its first computation after reset. Up to cycle ``t1 + 1``,
+``dom_cap_o[d]`` follows ``dom_i[d].cap_max`` combinationally and
+``sust_active_o[d]`` is 0. At full size a new allowance therefore reaches ``dom_cap_o[d]`` between
+cycles ``a + 39`` and ``a + 46``.
 
 Every domain carries its limit power from cycle ``ND + 1`` on, long before
 the first period strobe and therefore before the first allocation. A value
-seen in cycle ``t`` comes from the ``L`` and ``v`` of one cycle between
-``t - ND - 1`` and ``t - 2``, so it is exact whenever both have been steady
-over those cycles. A write of SUST_LIMIT or a new voltage code reaches
-``dom_sust_pwr_o`` within ``ND + 1`` cycles. The voltage code reads 255
-from reset until the sequencer's first voltage acknowledge, and the limit
-power follows it like any other code.
+seen on ``dom_sust_pwr_o[d]``, ``dom_cap_o[d]`` or ``sust_active_o[d]`` in
+cycle ``k`` comes from the inputs of one read cycle between ``k - ND - 1``
+and ``k - 2``, so it is exact whenever they have been steady over those
+cycles. A change of the voltage code, of SUST_LIMIT, of CAP_MIN or CAP_MAX,
+or of the stored allowance in cycle ``x`` is visible on every output of the
+domain from cycle ``x + ND + 1`` at the latest. A fall of the voltage code
+in the middle of a bucket therefore lowers the cap within ``ND + 1`` cycles
+of the cycle in which the new code appears, and the cap that the allocator
+samples always belongs to a voltage of the last ``ND + 1`` cycles.
 
-The cap is not recomputed on such a change. It keeps the value of its last
-computation, clamped to the ``PL`` of its cycle ``a``, until the next bucket.
-After the voltage or the limit falls, the cap can therefore lie above
-``dom_sust_pwr_o`` for the rest of the bucket, and after a rise it lies
-further below it. The allocator keeps guarantees whole up to the larger of
-the two (see Budget allocation, Domain caps). The current drawn meanwhile
-enters the ring like any other and lowers the next allowances.
-
-The ring is a 64-word by 256-bit single-port RAM, one 32-bit bucket per
-domain in each word. The close writes the new word in cycle ``c`` and reads
-the word that leaves the running sum in cycle ``c + 1``. These are the only
-RAM accesses, and no word is read that was not written since the last
-restart.
+Because the cap and ``PL`` are formed from the same ``L`` and ``u`` and
+shown together, ``dom_cap_o[d]`` never exceeds ``dom_sust_pwr_o[d]`` once
+the domain has an allowance. A SUST_LIMIT write between two computations
+moves ``PL`` at once, but ``Q[d]`` and ``A[d]`` only at the next
+computation. The factor ``5242 / 65536`` is 0.08 rounded down, so
+``PQ`` and ``PL`` are at most 0.017 % plus one unit below the exact power.
 
 Collisions
 ----------
@@ -433,9 +449,17 @@ Collisions
        and the next window's currents are added at least 200 cycles later
    * - ``sust_window`` written between closes
      - Takes effect at the next close, which restarts the ring
-   * - ``sust_limit`` or the voltage code changed between two caps
-     - ``dom_sust_pwr_o`` follows within ``ND + 1`` cycles. ``dom_cap_o``
-       and ``sust_active_o`` keep their values until the next bucket
+   * - Voltage code, ``sust_limit``, ``cap_min`` or ``cap_max`` changed
+       between two buckets
+     - ``dom_sust_pwr_o`` and ``dom_cap_o`` follow within ``ND + 1``
+       cycles. ``Q[d]`` and ``A[d]`` keep the values of the last
+       computation, so ``sust_active_o`` does not move
+   * - Allowance stored in a cycle in which its domain is read
+     - The read in cycle ``a + 36`` converts the previous ``Q[d]``, and
+       the new one appears at the next read, ``ND`` cycles later
+   * - Voltage code changed while an allowance is computed
+     - No effect on ``Q`` and ``A``. Each conversion uses the code of its
+       own read cycle
 
 Assertions
 ----------
@@ -449,6 +473,11 @@ divider is never started while busy, that no window current arrives while a
 bucket is being closed, that the bucket leaving the
 running sum is never larger than the sum, that ``Q`` never exceeds ``L``,
 that every cap lies between ``cap_min`` and the lower of ``cap_max`` and
-``PL``, that ``dom_sust_pwr_o[d]`` is the exact limit power once ``L`` and
-``v`` of the domain have been steady for ``ND + 2`` cycles, and that
-``peak_thr_o`` is the OR of the rail and socket flags.
+``PL`` of its read cycle, that no domain shows a cap or an active flag
+before its first allowance, that a shown cap never exceeds the shown limit
+power, that ``dom_sust_pwr_o[d]`` is the exact limit
+power once ``L`` and ``u`` of the domain have been steady for ``ND + 2``
+cycles, that ``dom_cap_o[d]`` and ``sust_active_o[d]`` are the exact
+converted allowance and its flag once ``L``, ``u``, ``cap_min``,
+``cap_max`` and the stored allowance have been steady for ``ND + 2``
+cycles, and that ``peak_thr_o`` is the OR of the rail and socket flags.

@@ -15,8 +15,8 @@ package cur_lim_tb_pkg;
   localparam int SockEvalDelay = 3;
   localparam int WinDelay = 4;
   localparam int CapStartDelay = 12;
-  localparam int CapStep = 39;
-  localparam int CapWriteDelay = 38;
+  localparam int CapStep = 37;
+  localparam int AllowStoreDelay = 36;
   localparam int SustPwrDelay = 2;
   localparam longint unsigned PwrPerCurCode = 5242;
 
@@ -47,8 +47,7 @@ package cur_lim_tb_pkg;
     EvWin,
     EvClose,
     EvCapStart,
-    EvCapWrite,
-    EvCapShow,
+    EvAllowStore,
     EvSustShow
   } ev_kind_e;
 
@@ -60,6 +59,7 @@ package cur_lim_tb_pkg;
     bit clr;
     longint unsigned cap;
     longint unsigned limit_pwr;
+    bit has_cap;
   } ev_t;
 
   // Model written from the current-limit specification
@@ -72,6 +72,11 @@ package cur_lim_tb_pkg;
     longint unsigned sust_pwr[ND];
     bit cap_valid[ND];
     bit sust[ND];
+
+    // Stored allowances, current units
+    longint unsigned allow[ND];
+    bit allow_valid[ND];
+    bit allow_active[ND];
 
     // Internal state
     int total[NC];
@@ -116,6 +121,9 @@ package cur_lim_tb_pkg;
         sust_pwr[d] = 0;
         cap_valid[d] = 0;
         sust[d] = 0;
+        allow[d] = 0;
+        allow_valid[d] = 0;
+        allow_active[d] = 0;
         acc[d] = 0;
         snap_cur[d] = 0;
         live_cur[d] = 0;
@@ -160,12 +168,14 @@ package cur_lim_tb_pkg;
             if (ev.set) sock = 1;
             else if (ev.clr) sock = 0;
           end
-          EvCapShow: begin
-            cap[ev.dom] = ev.cap;
-            cap_valid[ev.dom] = 1;
-            sust[ev.dom] = ev.set;
+          EvSustShow: begin
+            sust_pwr[ev.dom] = ev.limit_pwr;
+            if (ev.has_cap) begin
+              cap[ev.dom] = ev.cap;
+              cap_valid[ev.dom] = 1;
+              sust[ev.dom] = ev.set;
+            end
           end
-          EvSustShow: sust_pwr[ev.dom] = ev.limit_pwr;
           default: ;
         endcase
       end
@@ -180,15 +190,39 @@ package cur_lim_tb_pkg;
       return s;
     endfunction
 
+    // Power of a current at a voltage code, rounded down
+    function longint unsigned to_power(longint unsigned current, int code);
+      return (current * longint'(code) * PwrPerCurCode) >> 16;
+    endfunction
+
     // Process the inputs of this cycle, ahead of the clock edge
     function void edge_step(cur_inputs in);
-      // Limit power of one domain per cycle, in index order from the first cycle after reset
+      // Limit and allowance power of one domain per cycle, in index order from the first
+      // cycle after reset, with the clamps of the same cycle
       begin
         ev_t lp;
+        longint unsigned c;
         lp.kind = EvSustShow;
         lp.dom = int'(cycle % ND);
-        lp.limit_pwr = (longint'(in.sust_limit[lp.dom]) * longint'(in.vcode[lp.dom]) *
-                        PwrPerCurCode) >> 16;
+        lp.limit_pwr = to_power(in.sust_limit[lp.dom], in.vcode[lp.dom]);
+        lp.has_cap = allow_valid[lp.dom];
+        lp.set = allow_active[lp.dom];
+        c = to_power(allow[lp.dom], in.vcode[lp.dom]);
+        if (lp.has_cap) begin
+          if (c < in.cap_min[lp.dom]) begin
+            c = in.cap_min[lp.dom];
+            n_cap_min++;
+          end
+          if (c > in.cap_max[lp.dom]) begin
+            c = in.cap_max[lp.dom];
+            n_cap_max++;
+          end
+          if (c > lp.limit_pwr) begin
+            c = lp.limit_pwr;
+            n_cap_limit++;
+          end
+        end
+        lp.cap = c;
         schedule(cycle + SustPwrDelay, lp);
       end
 
@@ -314,8 +348,7 @@ package cur_lim_tb_pkg;
               longint unsigned wln;
               longint unsigned h;
               longint unsigned q;
-              longint unsigned raw;
-              ev_t wr;
+              ev_t st;
               l = in.sust_limit[ev.dom];
               nw = in.bucket_windows;
               r = newest_sum(ev.dom, ev.value - 1);
@@ -327,36 +360,18 @@ package cur_lim_tb_pkg;
                 if (q > l) n_allow_limit++;
                 q = l;
               end
-              raw = (q * in.vcode[ev.dom] * PwrPerCurCode) >> 16;
-              wr.kind = EvCapWrite;
-              wr.dom = ev.dom;
-              wr.cap = raw;
-              wr.limit_pwr = (l * in.vcode[ev.dom] * PwrPerCurCode) >> 16;
-              wr.set = (q < l);
-              schedule(cycle + CapWriteDelay, wr);
+              if (q < l) n_active++;
+              st.kind = EvAllowStore;
+              st.dom = ev.dom;
+              st.cap = q;
+              st.set = (q < l);
+              schedule(cycle + AllowStoreDelay, st);
             end
-            EvCapWrite: begin
-              longint unsigned c = ev.cap;
-              ev_t sh;
-              if (c < in.cap_min[ev.dom]) begin
-                c = in.cap_min[ev.dom];
-                n_cap_min++;
-              end
-              if (c > in.cap_max[ev.dom]) begin
-                c = in.cap_max[ev.dom];
-                n_cap_max++;
-              end
-              if (c > ev.limit_pwr) begin
-                c = ev.limit_pwr;
-                n_cap_limit++;
-              end
-              if (ev.set) n_active++;
-              sh.kind = EvCapShow;
-              sh.dom = ev.dom;
-              sh.cap = c;
-              sh.limit_pwr = ev.limit_pwr;
-              sh.set = ev.set;
-              schedule(cycle + 1, sh);
+            // Stored at the end of this cycle, read by conversions from the next one
+            EvAllowStore: begin
+              allow[ev.dom] = ev.cap;
+              allow_valid[ev.dom] = 1;
+              allow_active[ev.dom] = ev.set;
             end
             default: ;
           endcase

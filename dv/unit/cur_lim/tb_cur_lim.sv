@@ -232,6 +232,67 @@ module tb_cur_lim;
     end
   endtask
 
+  // A domain held at its sustained cap sees its voltage code fall by 20 % in the middle of
+  // a bucket. Window of 2 buckets of two 400-cycle windows, every domain at 1200 units per
+  // window, so each allowance is (2 * 1000 * 2 - 2400) / 2 = 800 units and active.
+  task automatic directed_sust_vfall();
+    int fall_at;
+    int changed_at;
+    int errors_before;
+    $display("phase: sustained cap after a voltage fall within a bucket");
+    errors_before = errors;
+    win_left = 1000000;
+    in.est_valid = 0;
+    in.plat = 65535;
+    in.sust_window = 2;
+    in.bucket_windows = 2;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 200;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 1000;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+    end
+    do_reset(3);
+    for (int d = 0; d < ND; d++) set_domain_power(d, 4800);
+    window_cycles = 400;
+    bucket_every = 2;
+    window_count = 0;
+    win_left = 0;
+    since_bucket = min_bucket;
+
+    // First bucket closes at the second strobe, 405 cycles after the first
+    idle(1 + 400 + 5 + 340);
+    // 800 units at code 200 is 800 * 200 * 5242 >> 16 = 12797
+    for (int d = 0; d < ND; d++) begin
+      if (dom_cap[d] != pwr_t'(12797) || !sust_active[d])
+        fail($sformatf("voltage fall: cap of domain %0d is %0d before the fall", d, dom_cap[d]));
+    end
+
+    // Draw the cap's power, then lower domain 5 from 1.0 V to 0.8 V half way through the bucket
+    for (int d = 0; d < ND; d++) set_domain_power(d, 12797 / 4);
+    idle(100);
+    in.vcode[5] = 160;
+    fall_at = int'(model.cycle) + 1;
+    changed_at = -1;
+    // 800 units at code 160 is 800 * 160 * 5242 >> 16 = 10238, shown ND + 1 cycles after
+    // the cycle of the new code at the latest
+    for (int k = 0; k <= ND + 1; k++) begin
+      idle(1);
+      if (changed_at < 0 && dom_cap[5] == pwr_t'(10238)) changed_at = k;
+      if (dom_cap[5] != pwr_t'(10238) && dom_cap[5] != pwr_t'(12797))
+        fail($sformatf("voltage fall: cap %0d between the two allowance powers", dom_cap[5]));
+    end
+    if (changed_at < 0 || dom_cap[5] != pwr_t'(10238) || !sust_active[5] ||
+        dom_sust_pwr[5] != pwr_t'(12797))
+      fail($sformatf("voltage fall: %0d cycles after code 160 the cap is %0d, limit power %0d, %s",
+                     ND + 1, dom_cap[5], dom_sust_pwr[5], "expected 10238 and 12797"));
+    if (dom_cap[4] != pwr_t'(12797) || dom_cap[6] != pwr_t'(12797))
+      fail("voltage fall: the cap of another domain moved");
+    $display("progress: voltage fall in cycle %0d, cap of domain 5 at 10238 after %0d cycles, %s",
+             fall_at, changed_at, (errors == errors_before) ? "case passed" : "case FAILED");
+  endtask
+
   // Two tenants of one domain at 1 V after idle: 20 A limit over 8 buckets, clamps 5 W and 40 W.
   // The domain draws the power of its own cap in every bucket, and the average current over
   // any 8 consecutive buckets must stay at or below the limit.
@@ -645,6 +706,7 @@ module tb_cur_lim;
     directed_projection();
     directed_wake_no_limit();
     directed_sustained();
+    directed_sust_vfall();
     directed_borrow();
     $display("progress: directed done, %0d errors", errors);
 
