@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the architecture. They worked concrete
 cases through the plan and reported the faults they could show. Later
 readings of the design against the requirements added the R cases: R-1 to
-R-6 are cases worked through the RTL, and R-7 to R-12 are
+R-6 are cases worked through the RTL, and R-7 to R-13 are
 findings from reading the RTL and its known issues. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
@@ -37,9 +37,9 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - A sustained-current budget cap stepped every period on a 64 ms
        average that lags by up to 32 ms, fell through zero, starved every
        core of the domain and then rose without bound.
-     - The cap is set once per bucket from the ring's headroom at the
-       domain voltage and clamped between the management minimum and
-       maximum.
+     - The allowed current is set once per bucket from the ring's headroom,
+       converted to the cap at the present domain voltage and clamped
+       between the management minimum and maximum.
      - ``slow_sustained`` (cap against the model every cycle, clamps, ring
        restarts), ``dv/unit/cur_lim``
    * - DR-3
@@ -333,7 +333,7 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        present voltage one domain per cycle, in index order from the first
        cycle after reset. Every domain has its value 9 cycles after reset,
        and a SUST_LIMIT write or a voltage change reaches the allocator
-       within 9 cycles. The cap keeps its once-per-bucket schedule.
+       within 9 cycles.
      - ``ind_alloc_first_period`` (seeds 1 and 2), the sustained-limit bench
        of ``dv/unit/alloc`` (the case as written, strobed 8 cycles after
        reset, then the voltage halved and the limit doubled 8 cycles before a
@@ -342,3 +342,19 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        ``ind_lim_peak`` (the limit power against an independent model in
        every cycle), ``slow_sustained``, ``slow_sust_tenant``,
        ``pwr_alloc_domain_cap``
+   * - R-13
+     - High
+     - A domain at 1 V with a sustained limit of 1000 units (15.6 A) over
+       two buckets had an allowance of 800 units and a cap of 12.5 W. When
+       DVFS lowered the rail to 0.8 V in the middle of the bucket, the cap
+       kept the power of the old voltage until the next bucket, which at
+       0.8 V is the full limit, 25 % above the allowance, for up to 1 ms.
+       With a window of one bucket no later allowance paid it back.
+     - The allowance is held as a current and converted with the limit
+       power at the present voltage code, one domain per cycle, and then
+       clamped. A voltage change reaches the cap within 9 cycles, and the
+       cap never exceeds the sustained-limit power of the same cycle.
+     - The voltage-fall case of ``dv/unit/cur_lim`` (code 200 to 160 in the
+       middle of a bucket, cap at the new allowance power within 9 cycles)
+       and its per-cycle model check, assertions ``a_cap_steady`` and
+       ``a_cap_within_bounds``, ``slow_sust_vfall``
