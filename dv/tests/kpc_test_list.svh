@@ -66,6 +66,12 @@
 `KPC_TEST(ind_droop_ramp)
 `KPC_TEST(ind_lim_unknown_v)
 `endif
+// Current limits at the boot voltage and across voltage changes
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(slow_sust_vfall)
+`KPC_TEST(slow_rail_boot)
+`KPC_TEST(slow_rail_vlower)
+`endif
 `KPC_TEST(ind_droop_edge)
 // Independent checks of estimation, PI loops, sequencing and the first allocation
 `ifdef KPC_PWR_PROBE
