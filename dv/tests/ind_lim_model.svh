@@ -2,10 +2,13 @@
 
 `ifndef IND_LIM_MODEL_SVH
 `define IND_LIM_MODEL_SVH
+`include "lim_common.svh"
 
 class ind_lim_model extends kpc_ref_model;
   kpc_reg_ref regs;
   ind_capture cap;
+  lim_volt_model volt;
+  int unsigned u[MaxDomains];
 
   // Latest totals, domain currents and flags
   longint unsigned total[MaxCores];
@@ -60,12 +63,14 @@ class ind_lim_model extends kpc_ref_model;
   longint unsigned sock_sets = 0, sock_clears = 0, sock_holds = 0, cycles = 0;
   longint unsigned rail_rises = 0, sock_rises = 0, max_sum = 0;
   longint unsigned lim_pwr_changes = 0, proj_sets = 0, proj_holds = 0;
+  longint unsigned boot_evals = 0, lowered_evals = 0;
   bit last_rail[MaxDomains];
   bit last_sock = 1'b0;
 
   function new(kpc_reg_ref regs);
     super.new("ind_lim_model");
     this.regs = regs;
+    volt = new();
     reset_state();
   endfunction
 
@@ -87,6 +92,14 @@ class ind_lim_model extends kpc_ref_model;
     since_reset = 0;
     win_base = 0;
     win_records = 0;
+    volt.reset();
+  endfunction
+
+  // BOOT_VCODE of a domain as the units see it
+  function int unsigned boot_code(int unsigned d);
+    logic [15:0] a = dom_addr(d, LimBootVcodeOffset);
+    if (!regs.cur.exists(a)) return LimBootVcodeReset;
+    return regs.get(a) & 8'hFF;
   endfunction
 
   // Window current of a domain that a register read sampled in cycle k shows
@@ -108,12 +121,12 @@ class ind_lim_model extends kpc_ref_model;
   endfunction
 
   function void push_flag(longint unsigned at, int dom, bit value);
-    flag_upd_t u;
-    u.at = at;
-    u.dom = dom;
-    u.value = value;
-    if (dom < 0) sock_flag_q.push_back(u);
-    else rail_q.push_back(u);
+    flag_upd_t f;
+    f.at = at;
+    f.dom = dom;
+    f.value = value;
+    if (dom < 0) sock_flag_q.push_back(f);
+    else rail_q.push_back(f);
   endfunction
 
   virtual function void cycle(const ref kpc_snap_t s);
@@ -139,11 +152,18 @@ class ind_lim_model extends kpc_ref_model;
     in_reset = 1'b0;
     cycles++;
 
+    // Check code of every domain in this cycle, then the acknowledges it takes
+    foreach (u[d]) begin
+      volt.boot[d] = boot_code(d);
+      u[d] = volt.code(d, s.vr_req[d], r.dom_state[d].vcode);
+      volt.take(d, s.vr_req[d], s.vr_rsp[d]);
+    end
+
     // Limit power visible from two cycles after its conversion
     while (lim_pwr_q.size() > 0 && lim_pwr_q[0].at <= s.cycle) begin
-      lim_pwr_t u = lim_pwr_q.pop_front();
-      if (lim_pwr[u.dom] != u.value) lim_pwr_changes++;
-      lim_pwr[u.dom] = u.value;
+      lim_pwr_t l = lim_pwr_q.pop_front();
+      if (lim_pwr[l.dom] != l.value) lim_pwr_changes++;
+      lim_pwr[l.dom] = l.value;
     end
     foreach (lim_pwr[d]) begin
       checks++;
@@ -152,11 +172,11 @@ class ind_lim_model extends kpc_ref_model;
                         lim_pwr[d]));
     end
     begin
-      lim_pwr_t u;
-      u.dom = since_reset % MaxDomains;
-      u.at = s.cycle + 2;
-      u.value = ((regs.get(dom_addr(u.dom, DomSustLimit)) & 16'hFFFF) * longint'(r.dom_state[u.dom].vcode) * 5242) >> 16;
-      lim_pwr_q.push_back(u);
+      lim_pwr_t l;
+      l.dom = since_reset % MaxDomains;
+      l.at = s.cycle + 2;
+      l.value = ((regs.get(dom_addr(l.dom, DomSustLimit)) & 16'hFFFF) * longint'(u[l.dom]) * 5242) >> 16;
+      lim_pwr_q.push_back(l);
       since_reset++;
     end
 
@@ -185,12 +205,12 @@ class ind_lim_model extends kpc_ref_model;
 
     // Flags loaded at the edges before this cycle
     while (rail_q.size() > 0 && rail_q[0].at <= s.cycle) begin
-      flag_upd_t u = rail_q.pop_front();
-      rail[u.dom] = u.value;
+      flag_upd_t f = rail_q.pop_front();
+      rail[f.dom] = f.value;
     end
     while (sock_flag_q.size() > 0 && sock_flag_q[0].at <= s.cycle) begin
-      flag_upd_t u = sock_flag_q.pop_front();
-      sock = u.value;
+      flag_upd_t f = sock_flag_q.pop_front();
+      sock = f.value;
     end
 
     // Peak throttle at the sequencer and PI inputs
@@ -221,8 +241,10 @@ class ind_lim_model extends kpc_ref_model;
       if (r.plat_cur_limit < lim) lim = r.plat_cur_limit;
       hy = r.glob.peak_hyst;
       rel = (lim > hy) ? lim - hy : 0;
-      v = r.dom_state[d].vcode;
+      v = u[d];
       evals++;
+      if (!volt.known[d]) boot_evals++;
+      if (v < r.dom_state[d].vcode && volt.known[d]) lowered_evals++;
       if (v == 0) begin
         vzero_evals++;
         cur[d] = 0;
@@ -272,6 +294,8 @@ class ind_lim_model extends kpc_ref_model;
              max_sum);
     $display("%s: %0d socket sets by the projection alone, %0d holds by the projection alone, %0d changes of the sustained limit power",
              name, proj_sets, proj_holds, lim_pwr_changes);
+    $display("%s: %0d rail evaluations at the boot code, %0d at a requested code below the acknowledged one", name,
+             boot_evals, lowered_evals);
   endfunction
 endclass
 

@@ -70,9 +70,13 @@ class ind_lim_peak extends ind_test_base;
     set_weights(null, 1024, 10);
     wr(RegDispatchLevels, (3 << 8) | 15);
 
-    // Low limits at the reset voltage codes, before DVFS runs
-    progress("phase 0: low rail and platform limits before DVFS runs");
+    // Low limits at the boot codes, before DVFS runs, with BOOT_VCODE at its reset value on
+    // domains 0 and 1 and moved on the others, 0 included
+    progress("phase 0: low rail and platform limits before DVFS runs, BOOT_VCODE 60, 60, 0, 255 and random");
     foreach (env.core[c]) env.core[c].set_activity(0.9);
+    wr(dom_addr(2, LimBootVcodeOffset), 0);
+    wr(dom_addr(3, LimBootVcodeOffset), 255);
+    for (int d = 4; d < MaxDomains; d++) wr(dom_addr(d, LimBootVcodeOffset), $urandom_range(1, 254));
     for (int d = 0; d < MaxDomains; d++) wr(dom_addr(d, DomPeakLimit), 10);
     env.platform.set_limits('1, 20);
     run_windows(windows / 4, "phase 0");
@@ -122,8 +126,10 @@ class ind_lim_peak extends ind_test_base;
     drive_plat = 1'b1;
     run_windows(2 * windows, "platform limit");
 
-    // Voltage codes move with the ceiling ratio
-    progress("phase 4: rail limits and platform limit with the ceiling ratio moving");
+    // Voltage codes move with the ceiling ratio, the regulators slew slowly so that many
+    // records fall inside the voltage handshakes
+    progress("phase 4: rail limits and platform limit with the ceiling ratio moving, regulators at 12 cycles per code");
+    foreach (env.vr[d]) env.vr[d].slew_cycles = 12;
     foreach (full_cur[d]) wr(dom_addr(d, DomPeakLimit), int'(full_cur[d] * (0.4 + 0.4 * real'($urandom_range(0, 100)) / 100.0)));
     plat_lo = int'(0.4 * sum_full);
     plat_hi = int'(0.9 * sum_full);
@@ -144,6 +150,9 @@ class ind_lim_peak extends ind_test_base;
     check(ramp.throttled >= 2000, $sformatf("dispatch pins checked in %0d throttled core-cycles",
                                                           ramp.throttled));
     check(lim.rail_holds >= 20, $sformatf("only %0d rail evaluations inside the hysteresis band", lim.rail_holds));
+    check(lim.boot_evals >= 100 && lim.lowered_evals >= 100, $sformatf(
+          "check code exercised too little: %0d evaluations at the boot code, %0d at a requested code below the acknowledged one",
+          lim.boot_evals, lim.lowered_evals));
     progress($sformatf("%0d platform limit changes, %0d CURRENT reads", plat_changes, cur_reads));
     span_report();
   endtask

@@ -1,4 +1,4 @@
-// Peak throttle at the reset voltage code
+// Peak throttle at the boot voltage code, before the first voltage acknowledge
 
 `include "ind_common.svh"
 `include "ind_lim_model.svh"
@@ -7,8 +7,7 @@ class ind_lim_unknown_v extends ind_test_base;
   ind_lim_model lim;
   int unsigned acks = 0;
   int unsigned other_codes = 0;
-  int unsigned low_raised = 0;
-  int unsigned high_raised = 0;
+  int unsigned raised[MaxDomains];
 
   function new(kpc_env env);
     super.new(env, "ind_lim_unknown_v");
@@ -17,34 +16,79 @@ class ind_lim_unknown_v extends ind_test_base;
     env.add_ref_model(lim);
   endfunction
 
+  // Run with DVFS off and count throttled cycles per domain
+  task automatic run_phase(int unsigned n);
+    virtual kpc_pwr_probe_if p = kpc_ref_pkg::probe;
+    foreach (raised[d]) raised[d] = 0;
+    for (int k = 0; k < n; k++) begin
+      @(posedge env.vif.clk);
+      foreach (env.vif.vr_rsp[d]) if (env.vif.vr_rsp[d].ack) acks++;
+      foreach (p.dom_state[d]) begin
+        if (p.dom_state[d].vcode != 8'd255) other_codes++;
+        if (p.seq_peak_thr[d]) raised[d]++;
+      end
+    end
+    env.flush();
+  endtask
+
   virtual task run();
-    virtual kpc_pwr_probe_if p;
-    progress("reset, weights 1024, PEAK_LIMIT 10 on domains 0 to 3 and 65535 on 4 to 7, DVFS off");
+    int unsigned e0, s0;
+    progress("reset, weights 1024, throttle level 15, PEAK_LIMIT 10 on domains 0 to 3 and 65535 on 4 to 7, DVFS off");
     ind_start();
-    p = kpc_ref_pkg::probe;
     for (int e = 0; e < NumEventsFixed; e++) wr(weight_addr(e), 1024);
     wr(RegWeightShift, 10);
     wr(RegIdleThr, 0);
+    // A throttle that leaves dispatch at 15 keeps the load steady under the flag
+    wr(RegDispatchLevels, (15 << 8) | 15);
     for (int d = 0; d < 4; d++) wr(dom_addr(d, DomPeakLimit), 10);
     env.set_activity(0, MaxCores - 1, 0.9);
 
-    // Every domain stays at code 255 with no acknowledge, and the rail check evaluates it as 1.275 V
-    for (int n = 0; n < 4000; n++) begin
-      @(posedge env.vif.clk);
-      foreach (env.vif.vr_rsp[d]) if (env.vif.vr_rsp[d].ack) acks++;
-      foreach (p.dom_state[d]) if (p.dom_state[d].vcode != 8'd255) other_codes++;
-      if (p.seq_peak_thr[3:0] != '0) low_raised++;
-      if (p.seq_peak_thr[7:4] != '0) high_raised++;
+    // The state code stays 255 with no acknowledge, and the checks take BOOT_VCODE at its reset value
+    run_phase(4000);
+    for (int d = 0; d < 4; d++)
+    check(raised[d] > 0, $sformatf("no peak throttle on domain %0d with a limit of 10 at the boot code", d));
+    for (int d = 4; d < 8; d++)
+    check(raised[d] == 0, $sformatf("peak throttle on domain %0d with a limit of 65535 in %0d cycles", d, raised[d]));
+    check(lim.rail_sets > 0 && lim.boot_evals >= 100, $sformatf("rail rule at the boot code: %0d evaluations, %0d sets",
+                                                                 lim.boot_evals, lim.rail_sets));
+    progress($sformatf("%0d evaluations at boot code %0d, %0d sets, domain 0 throttled in %0d of 4,000 cycles",
+                       lim.boot_evals, LimBootVcodeReset, lim.rail_sets, raised[0]));
+
+    // Each domain's limit is its load current at code 140, so the load is 1.4 times
+    // the limit at boot code 100 and 0.7 times it at 200
+    progress("BOOT_VCODE 100 on even and 200 on odd domains, each limit at the domain's load current at code 140");
+    for (int d = 0; d < 8; d++) begin
+      real p = 0.0;
+      for (int c = 4 * d; c < 4 * d + 4; c++)
+      foreach (env.core[c].evt_rate[e]) p += env.core[c].evt_rate[e] * 0.9 * real'(KpcDefaultCfg.BootRatio) / 4.0 * 400.0;
+      wr(dom_addr(d, DomPeakLimit), int'(25.0 * p / (2.0 * 140.0)));
     end
-    env.flush();
+    for (int d = 0; d < 8; d++) wr(dom_addr(d, LimBootVcodeOffset), (d % 2 == 0) ? 100 : 200);
+    e0 = lim.rail_sets;
+    s0 = lim.rail_clears;
+    run_phase(4000);
+    for (int d = 0; d < 8; d++) begin
+      if (d % 2 == 0)
+        check(raised[d] > 3000, $sformatf("domain %0d at boot code 100 throttled in only %0d of 4,000 cycles", d,
+                                          raised[d]));
+      else
+        check(raised[d] < 400, $sformatf("domain %0d at boot code 200 throttled in %0d of 4,000 cycles", d, raised[d]));
+    end
+    progress($sformatf("%0d sets and %0d clears at boot codes 100 and 200", lim.rail_sets - e0, lim.rail_clears - s0));
+
+    // Code 0 stands for no voltage, so the flags hold
+    progress("BOOT_VCODE 0 on domains 0 and 1: the flags hold");
+    wr(dom_addr(0, LimBootVcodeOffset), 0);
+    wr(dom_addr(1, LimBootVcodeOffset), 0);
+    run_phase(2000);
+    check(raised[0] == 2000 && raised[1] == 0, $sformatf(
+          "boot code 0: domain 0 throttled in %0d and domain 1 in %0d of 2,000 cycles, expected held at 1 and 0",
+          raised[0], raised[1]));
+    check(lim.vzero_evals > 0, "no evaluation at code 0");
+
     check(acks == 0, $sformatf("%0d regulator acknowledges with DVFS off", acks));
-    check(other_codes == 0, $sformatf("%0d domain-cycles with a voltage code other than 255", other_codes));
-    check(low_raised > 0, "no peak throttle on the domains with a limit of 10 at code 255");
-    check(high_raised == 0, $sformatf("peak throttle on the domains with a limit of 65535 in %0d cycles", high_raised));
-    check(lim.rail_sets > 0 && lim.evals >= 100, $sformatf("rail rule at code 255: %0d evaluations, %0d sets",
-                                                            lim.evals, lim.rail_sets));
-    progress($sformatf("%0d evaluations at code 255, %0d sets, throttle high in %0d of 4,000 cycles on domains 0 to 3",
-                       lim.evals, lim.rail_sets, low_raised));
+    check(other_codes == 0, $sformatf("%0d domain-cycles with a state code other than 255", other_codes));
+    progress($sformatf("%0d evaluations at the boot code, %0d at code 0", lim.boot_evals, lim.vzero_evals));
     span_report();
   endtask
 endclass

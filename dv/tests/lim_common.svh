@@ -3,7 +3,8 @@
 `ifndef LIM_COMMON_SVH
 `define LIM_COMMON_SVH
 
-// Reset value of BOOT_VCODE, the lowest code of the reset V/F table
+// BOOT_VCODE: domain register offset and reset value, the lowest code of the reset V/F table
+localparam logic [15:0] LimBootVcodeOffset = 16'h38;
 localparam int unsigned LimBootVcodeReset = 60;
 
 // Voltage code of the current checks, from the regulator pins and the acknowledged code

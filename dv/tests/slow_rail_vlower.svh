@@ -115,7 +115,7 @@ class slow_rail_vlower extends slow_test_base;
     if (at != 0) progress($sformatf("first throttle %0d cycles after the request opened", at - req_cycle));
 
     // Settled at the low code
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 6; i++) begin
       env.wait_cycles(10 * Window);
       progress($sformatf("after the lowering: %0d windows, %0d above the limit, %0d back to back, %0d throttle rises",
                          rule.windows, rule.over, rule.doubles, thr.rises[0]));

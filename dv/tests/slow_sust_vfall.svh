@@ -17,8 +17,8 @@ class slow_sust_vfall extends pwr_review_base;
   localparam real WantW = 10.0;  // per core at code 200, 40 W per domain against 20 W of limit
   localparam int unsigned SteadyBuckets = 8;
   localparam int unsigned AfterBuckets = 4;
-  // Cycles from the start of a domain's cap computation to its new allowance
-  localparam int unsigned QDelay = 39;
+  // Cycles from the start of a domain's allowance computation to the first read that converts it
+  localparam int unsigned QDelay = 37;
 
   lim_volt_model volt;
 
@@ -117,7 +117,7 @@ class slow_sust_vfall extends pwr_review_base;
     for (int unsigned k = 0; k < keep; k++) r += ring[ring.size()-1-k];
     comp_r = r;
     comp_w = (SustWindow < n + 1) ? SustWindow : n + 1;
-    comp_at = s + 5 + 12 + 39 * Dom;
+    comp_at = s + 5 + 12 + 37 * Dom;
     comp_pending = 1'b1;
     hist_sum.push_back(bucket);
     hist_win.push_back(bucket_win);

@@ -1,11 +1,12 @@
 // Sustained current limit: bucket ring, domain caps and the sustained-active flag
 
 `include "pwr_common.svh"
-
+`include "lim_common.svh"
 
 class slow_sustained extends pwr_test_base;
   localparam int unsigned IrqSustBit = 5;
   localparam int unsigned RingDepth = 64;
+  localparam int unsigned Nd = MaxDomains;
   localparam longint unsigned Sat32 = 64'hFFFF_FFFF;
 
   // Registers as written
@@ -14,6 +15,11 @@ class slow_sustained extends pwr_test_base;
   longint unsigned sust_limit[MaxDomains];
   longint unsigned cap_min[MaxDomains];
   longint unsigned cap_max[MaxDomains];
+  int unsigned boot_code[MaxDomains];
+
+  // Check code of every domain
+  lim_volt_model volt;
+  int unsigned u[MaxDomains];
 
   // Estimate and bucket model
   longint unsigned total[MaxCores];
@@ -30,26 +36,36 @@ class slow_sustained extends pwr_test_base;
   int unsigned avg_len = 0;
   bit pass_pending[MaxDomains];
 
-  // Expected outputs
-  longint unsigned next_cap[MaxDomains];
-  bit next_active[MaxDomains];
-  longint unsigned next_at[MaxDomains];
-  bit next_pending[MaxDomains];
+  // Stored allowance and flag of each domain, and the ones being computed
+  longint unsigned q_stored[MaxDomains];
+  bit a_stored[MaxDomains];
+  bit have_q[MaxDomains];
+  longint unsigned q_next[MaxDomains];
+  bit a_next[MaxDomains];
+  longint unsigned q_at[MaxDomains];
+  bit q_pending[MaxDomains];
+  longint unsigned last_q[MaxDomains];
+
+  // Conversion pipeline: one domain read per cycle from reset, shown two cycles later
+  typedef struct {
+    longint unsigned at;
+    bit has_q;
+    longint unsigned cap;
+    bit active;
+    longint unsigned pl;
+    bit exact;  // the model's register copies were right in the read cycle
+  } shown_t;
+  shown_t shown_q[MaxDomains][$];
+  shown_t shown[MaxDomains];
+  longint unsigned rst_release = 0;
+
+  // Expected outputs in this cycle, and by cycle for the register reads
   longint unsigned exp_cap[MaxDomains];
   bit exp_active[MaxDomains];
-  bit have_cap[MaxDomains];
-  longint unsigned last_q[MaxDomains];
-  longint unsigned exp_lo[MaxDomains];
-  longint unsigned exp_hi[MaxDomains];
-  longint unsigned exp_pl[MaxDomains];
-  longint unsigned next_lo[MaxDomains];
-  longint unsigned next_hi[MaxDomains];
-  longint unsigned next_pl[MaxDomains];
+  bit exp_exact[MaxDomains];
+  longint unsigned cap_hist[MaxDomains][longint unsigned];
+  bit active_hist[MaxDomains][longint unsigned];
   bit writing = 1'b0;
-
-  // Limit power of the register and code of each recent cycle, oldest first, and the
-  // cycles since the last register write
-  longint unsigned pl_hist[MaxDomains][$];
   int unsigned quiet = 0;
 
   // Figures
@@ -57,20 +73,30 @@ class slow_sustained extends pwr_test_base;
       caps_checked = 0, cycles_checked = 0, active_buckets = 0, clamp_min = 0, clamp_max = 0;
   int unsigned restarts = 0;
   int unsigned sust_pwr_checked = 0;
+  longint unsigned cap_cycles = 0, cap_moves = 0;
   bit irq_seen = 1'b0;
 
   function new(kpc_env env);
     super.new(env, "slow_sustained");
+    volt = new();
     foreach (sust_limit[d]) begin
       sust_limit[d] = 16'hFFFF;
       cap_min[d] = 0;
       cap_max[d] = 24'hFFFFFF;
+      boot_code[d] = LimBootVcodeReset;
       bucket[d] = 0;
       latest_cur[d] = 0;
-      have_cap[d] = 1'b0;
-      next_pending[d] = 1'b0;
+      have_q[d] = 1'b0;
+      q_pending[d] = 1'b0;
       pass_pending[d] = 1'b0;
       exp_active[d] = 1'b0;
+      exp_exact[d] = 1'b0;
+      a_stored[d] = 1'b0;
+      q_stored[d] = 0;
+      last_q[d] = 0;
+      shown[d].at = 0;
+      shown[d].has_q = 1'b0;
+      shown[d].exact = 1'b0;
     end
     foreach (total[c]) total[c] = 0;
   endfunction
@@ -79,6 +105,10 @@ class slow_sustained extends pwr_test_base;
     longint unsigned s = 0;
     for (int unsigned c = 4 * d; c < 4 * d + 4; c++) s += total[c];
     return s;
+  endfunction
+
+  static function longint unsigned to_pwr(longint unsigned amps, longint unsigned code);
+    return (amps * code * 5242) >> 16;
   endfunction
 
   // Close a bucket into the ring, as of cycle s + 5
@@ -110,48 +140,59 @@ class slow_sustained extends pwr_test_base;
     closes++;
   endfunction
 
-  // Cap of one domain, computed in cycle a
-  function void domain_cap(int unsigned d, longint unsigned a);
+  // Allowance and flag of one domain, computed from cycle a and stored at the end of cycle a + 36
+  function void domain_allowance(int unsigned d, longint unsigned a);
     longint unsigned l = sust_limit[d];
     longint unsigned nw = bucket_windows;
-    longint unsigned v = p.dom_state[d].vcode;
     longint signed   h = longint'(avg_len) * longint'(l) * longint'(nw) - longint'(run_sum[d]);
-    longint unsigned q, pw, pl, cap;
+    longint unsigned q;
     if (h < 0) h = 0;
     if (h > longint'(Sat32)) h = longint'(Sat32);
     // The allowance never exceeds the limit itself
     q = (nw == 0) ? l : longint'(h) / nw;
     if (q > l) q = l;
-    pw  = (q * v * 5242) >> 16;
-    pl  = (l * v * 5242) >> 16;
-    cap = pw;
-    if (cap < cap_min[d]) begin
-      cap = cap_min[d];
-      clamp_min++;
-    end
-    if (cap > cap_max[d]) begin
-      cap = cap_max[d];
-      clamp_max++;
-    end
-    if (cap > pl) cap = pl;
-    next_cap[d] = cap;
-    next_lo[d] = cap_min[d];
-    next_hi[d] = cap_max[d];
-    next_pl[d] = pl;
-    next_active[d] = (q < l);
-    next_at[d] = a + 39;
-    next_pending[d] = 1'b1;
+    q_next[d] = q;
+    a_next[d] = (q < l);
+    q_at[d] = a + 37;
+    q_pending[d] = 1'b1;
     last_q[d] = q;
   endfunction
 
+  // Read of domain d in cycle t: limit power, and the cap from the stored allowance
+  function void convert(int unsigned d, longint unsigned t);
+    shown_t e;
+    longint unsigned pq;
+    e.at = t + 2;
+    e.pl = to_pwr(sust_limit[d], u[d]);
+    e.has_q = have_q[d];
+    e.active = have_q[d] && a_stored[d];
+    e.exact = !writing && quiet >= 2;
+    pq = to_pwr(q_stored[d], u[d]);
+    e.cap = pq;
+    if (e.cap < cap_min[d]) e.cap = cap_min[d];
+    if (e.cap > cap_max[d]) e.cap = cap_max[d];
+    if (e.cap > e.pl) e.cap = e.pl;
+    if (have_q[d]) begin
+      if (pq < cap_min[d] && cap_min[d] <= cap_max[d] && cap_min[d] <= e.pl) clamp_min++;
+      if (pq > cap_max[d] && cap_max[d] <= e.pl) clamp_max++;
+    end
+    shown_q[d].push_back(e);
+  endfunction
+
   virtual function void on_cycle(longint unsigned t);
-    // Latest totals and domain currents at each record's code, the record of
+    // Check code of this cycle, then the acknowledges it takes
+    foreach (u[d]) begin
+      volt.boot[d] = boot_code[d];
+      u[d] = volt.code(d, env.vif.vr_req[d], p.dom_state[d].vcode);
+      volt.take(d, env.vif.vr_req[d], env.vif.vr_rsp[d]);
+    end
+
+    // Latest totals and domain currents at each record's check code, the record of
     // the strobe cycle included
     if (p.est.valid && p.est.core < MaxCores) begin
       int unsigned d = p.est.core / 4;
-      longint unsigned v = p.dom_state[d].vcode;
       total[p.est.core] = p.est.total;
-      latest_cur[d] = (v == 0) ? 0 : (25 * dom_power(d)) / (2 * v);
+      latest_cur[d] = (u[d] == 0) ? 0 : (25 * dom_power(d)) / (2 * u[d]);
       if (latest_cur[d] > 65535) latest_cur[d] = 65535;
     end
 
@@ -164,88 +205,83 @@ class slow_sustained extends pwr_test_base;
       if (p.tick.bucket) close_bucket(t);
     end
 
-    // Cap of each domain in its own slot
+    // Allowance of each domain in its own slot, stored for the reads from a + 37 on
     foreach (pass_pending[d]) begin
-      if (pass_pending[d] && t == close_strobe + 5 + 12 + 39 * d) begin
-        domain_cap(d, t);
+      if (pass_pending[d] && t == close_strobe + 5 + 12 + 37 * d) begin
+        domain_allowance(d, t);
         pass_pending[d] = 1'b0;
       end
-      if (next_pending[d] && t >= next_at[d]) begin
-        exp_cap[d] = next_cap[d];
-        exp_active[d] = next_active[d];
-        exp_lo[d] = next_lo[d];
-        exp_hi[d] = next_hi[d];
-        exp_pl[d] = next_pl[d];
-        have_cap[d] = 1'b1;
-        next_pending[d] = 1'b0;
+      if (q_pending[d] && t >= q_at[d]) begin
+        q_stored[d] = q_next[d];
+        a_stored[d] = a_next[d];
+        have_q[d] = 1'b1;
+        q_pending[d] = 1'b0;
       end
     end
 
-    // Limit power of this cycle's register and code
-    quiet = writing ? 0 : ((quiet < MaxDomains + 2) ? quiet + 1 : quiet);
-    foreach (pl_hist[d]) begin
-      pl_hist[d].push_back((sust_limit[d] * p.dom_state[d].vcode * 5242) >> 16);
-      if (pl_hist[d].size() > MaxDomains + 2) void'(pl_hist[d].pop_front());
+    // Register copies count as right from the second cycle after a write
+    quiet = writing ? 0 : ((quiet < Nd + 4) ? quiet + 1 : quiet);
+
+    // One domain read per cycle, in index order from the first cycle after reset
+    convert((t - rst_release) % Nd, t);
+
+    // Outputs shown in this cycle
+    foreach (shown_q[d]) begin
+      while (shown_q[d].size() > 0 && shown_q[d][0].at <= t) shown[d] = shown_q[d].pop_front();
+    end
+    foreach (exp_cap[d]) begin
+      longint unsigned prev = exp_cap[d];
+      exp_cap[d] = shown[d].has_q ? shown[d].cap : cap_max[d];
+      exp_active[d] = shown[d].has_q && shown[d].active;
+      exp_exact[d] = (shown[d].at != 0) && shown[d].exact && !writing && quiet >= 3;
+      if (exp_cap[d] != prev) cap_moves++;
+      cap_hist[d][t] = exp_cap[d];
+      active_hist[d][t] = exp_active[d];
+      if (cap_hist[d].exists(t - 64)) begin
+        cap_hist[d].delete(t - 64);
+        active_hist[d].delete(t - 64);
+      end
     end
 
-    // Cap on the allocator input, every cycle outside register writes
-    if (!writing)
-      foreach (exp_cap[d]) begin
-        longint unsigned want = have_cap[d] ? exp_cap[d] : cap_max[d];
-        longint unsigned seen = p.dom_cap[d];
-        check(seen == want, $sformatf(
-              "cycle %0d: domain %0d cap %0d, expected %0d%s",
-              t,
-              d,
-              seen,
-              want,
-              have_cap[d] ? "" : " (CAP_MAX before the first cap)"
-              ));
-        // Limit power of the register and code of one cycle from t - 9 to t - 2, checked
-        // once the model's register copy has been right over those cycles
-        if (quiet >= MaxDomains + 2) begin
-          bit found = 1'b0;
-          for (int unsigned k = 0; k < MaxDomains; k++)
-          if (p.dom_sust_pwr[d] == pwr_t'(pl_hist[d][k])) found = 1'b1;
-          check(found, $sformatf(
-                "cycle %0d: domain %0d sustained limit power %0d, not that of any cycle from t - %0d to t - 2 (%0d at t - 2)",
-                t,
-                d,
-                p.dom_sust_pwr[d],
-                MaxDomains + 1,
-                pl_hist[d][MaxDomains-1]
-                ));
-          sust_pwr_checked++;
-        end
-        if (have_cap[d]) begin
-          longint unsigned top = (exp_hi[d] < exp_pl[d]) ? exp_hi[d] : exp_pl[d];
-          check(seen >= ((exp_lo[d] < top) ? exp_lo[d] : top) && seen <= top, $sformatf(
-                "cycle %0d: domain %0d cap %0d outside [%0d, %0d] of its computation",
-                t,
-                d,
-                seen,
-                exp_lo[d],
-                top
-                ));
-        end
-      end
+    foreach (exp_cap[d]) begin
+      // A shown cap never exceeds the shown limit power once the domain has an allowance
+      if (shown[d].has_q)
+        check(p.dom_cap[d] <= p.dom_sust_pwr[d], $sformatf(
+              "cycle %0d: domain %0d cap %0d above its sustained limit power %0d", t, d, p.dom_cap[d],
+              p.dom_sust_pwr[d]));
+      if (!exp_exact[d]) continue;
+      check(p.dom_cap[d] == pwr_t'(exp_cap[d]), $sformatf(
+            "cycle %0d: domain %0d cap %0d, expected %0d%s (allowance %0d, code %0d, limit power %0d)", t, d,
+            p.dom_cap[d], exp_cap[d], shown[d].has_q ? "" : " (CAP_MAX before the first allowance)",
+            q_stored[d], u[d], shown[d].pl));
+      check(p.dom_sust_pwr[d] == pwr_t'(shown[d].pl), $sformatf(
+            "cycle %0d: domain %0d sustained limit power %0d, expected %0d", t, d, p.dom_sust_pwr[d], shown[d].pl));
+      sust_pwr_checked++;
+      cap_cycles++;
+    end
     cycles_checked++;
     if (env.vif.irq === 1'b1) irq_seen = 1'b1;
   endfunction
 
-  // Compare CAP, FLAGS.SUST_ACTIVE and IRQ_STATUS with the model
+  // Compare CAP, FLAGS.SUST_ACTIVE and IRQ_STATUS with the model, at the cycle each read samples
   task automatic check_registers(string what);
     logic [31:0] data, status;
     bit any_active = 1'b0;
     for (int unsigned d = 0; d < MaxDomains; d++) begin
-      longint unsigned want = have_cap[d] ? exp_cap[d] : cap_max[d];
+      longint unsigned k;
       rd(dom_addr(d, DomCap), data);
-      check(data[23:0] == want, $sformatf(
-            "%s: domain %0d CAP reads %0d, expected %0d", what, d, data[23:0], want));
+      k = env.axi.last_read.hs_cycle + 1;
+      if (cap_hist[d].exists(k))
+        check(data[23:0] == cap_hist[d][k], $sformatf(
+              "%s: domain %0d CAP reads %0d in cycle %0d, expected %0d", what, d, data[23:0], k, cap_hist[d][k]));
       rd(dom_addr(d, DomFlags), data);
-      check(data[1] == exp_active[d], $sformatf(
-            "%s: domain %0d FLAGS.SUST_ACTIVE %0d, expected %0d", what, d, data[1], exp_active[d]));
-      any_active |= exp_active[d];
+      k = env.axi.last_read.hs_cycle + 1;
+      if (active_hist[d].exists(k)) begin
+        check(data[1] == active_hist[d][k], $sformatf(
+              "%s: domain %0d FLAGS.SUST_ACTIVE %0d in cycle %0d, expected %0d", what, d, data[1], k,
+              active_hist[d][k]));
+        any_active |= active_hist[d][k];
+      end
       caps_checked++;
     end
     rd(RegIrqStatus, status);
@@ -262,11 +298,11 @@ class slow_sustained extends pwr_test_base;
     end
   endtask
 
-  // Wait for the next close and until every cap of it is visible
+  // Wait for the next close and until every allowance of it is shown
   task automatic next_bucket();
     int unsigned n = closes;
     while (closes == n) @(posedge env.vif.clk);
-    while (env.vif.cycle < close_strobe + 56 + 39 * MaxDomains + 20) @(posedge env.vif.clk);
+    while (env.vif.cycle < close_strobe + 5 + 12 + 37 * MaxDomains + Nd + 20) @(posedge env.vif.clk);
   endtask
 
   task automatic dom_wr(int unsigned d, logic [15:0] offset, longint unsigned value);
@@ -277,6 +313,7 @@ class slow_sustained extends pwr_test_base;
       DomSustLimit: sust_limit[d] = value;
       DomCapMin: cap_min[d] = value;
       DomCapMax: cap_max[d] = value;
+      LimBootVcodeOffset: boot_code[d] = value;
       default: ;
     endcase
     writing = 1'b0;
@@ -300,10 +337,29 @@ class slow_sustained extends pwr_test_base;
     end
   endtask
 
+  // First cycle after the block reset, from the reset the units see
+  task automatic reset_watch();
+    virtual kpc_pwr_probe_if pr = kpc_ref_pkg::probe;
+    bit low = 1'b0;
+    forever begin
+      @(posedge env.vif.clk);
+      if (pr.rst_n !== 1'b1) low = 1'b1;
+      else if (low) begin
+        rst_release = env.vif.cycle;
+        low = 1'b0;
+      end
+    end
+  endtask
+
   virtual task run();
     int unsigned rise_bucket = 0;
     bit released = 1'b0;
 
+    if (kpc_ref_pkg::probe != null) begin
+      fork
+        reset_watch();
+      join_none
+    end
     pwr_start();
     program_weights();
     wr(RegIrqStatus, 32'h3FF);
@@ -319,6 +375,15 @@ class slow_sustained extends pwr_test_base;
     dom_wr(2, DomCapMax, 900000);
     dom_wr(3, DomSustLimit, 0);
     wr(RegSustWindow, sust_window);
+
+    // Boot codes until DVFS runs: domains 2 and 3 keep the reset value
+    progress("BOOT_VCODE 255, 200, 60, 60, 120, 90, 230 and 150");
+    dom_wr(0, LimBootVcodeOffset, 255);
+    dom_wr(1, LimBootVcodeOffset, 200);
+    dom_wr(4, LimBootVcodeOffset, 120);
+    dom_wr(5, LimBootVcodeOffset, 90);
+    dom_wr(6, LimBootVcodeOffset, 230);
+    dom_wr(7, LimBootVcodeOffset, 150);
     check_registers("before the first bucket");
 
     // Voltage codes follow the ratio once DVFS runs; sensors masked so no thermal limit acts
@@ -341,8 +406,9 @@ class slow_sustained extends pwr_test_base;
     check(exp_active[0], "domain 0 not sustained-active after 20 overloaded buckets");
     check(!exp_active[1], "domain 1 active below its limit");
     check(irq_seen, "irq pin never rose for the sustained limit");
-    check(exp_cap[0] == cap_min[0], $sformatf(
-          "domain 0 cap %0d not at CAP_MIN under overload", exp_cap[0]));
+    check(last_q[0] == 0 && exp_cap[0] == ((cap_min[0] < shown[0].pl) ? cap_min[0] : shown[0].pl), $sformatf(
+          "domain 0 under overload: allowance %0d, cap %0d, expected 0 and CAP_MIN %0d (limit power %0d)", last_q[0],
+          exp_cap[0], cap_min[0], shown[0].pl));
 
     // Load falls, the cap recovers
     progress("domain 0 load falls");
@@ -426,7 +492,10 @@ class slow_sustained extends pwr_test_base;
              clamp_min,
              clamp_max
              ));
-    progress($sformatf("%0d domain-cycles of sustained limit power checked", sust_pwr_checked));
+    progress($sformatf("%0d domain-cycles of caps and sustained limit power checked exactly, %0d changes of the expected caps",
+                       sust_pwr_checked, cap_moves));
+    progress($sformatf("%0d domain-cycles at the boot code, %0d with a voltage request open", volt.boot_cycles,
+                       volt.open_cycles));
     check(clamp_min > 0 && clamp_max > 0, "a clamp was never exercised");
     check(sust_pwr_checked > 0, "sustained limit power never checked");
   endtask
