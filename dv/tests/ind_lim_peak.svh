@@ -64,11 +64,14 @@ class ind_lim_peak extends ind_test_base;
   virtual task run();
     int unsigned target[MaxDomains];
     void'($value$plusargs("WINDOWS=%d", windows));
-    progress("reset, weights 1024 with shift 10, throttle level 3");
+    progress("reset, weights 1024 with shift 10, throttle level 3, 400-cycle windows and 10-window periods");
     ind_start();
     wr(RegIdleThr, 0);
     set_weights(null, 1024, 10);
     wr(RegDispatchLevels, (3 << 8) | 15);
+
+    // Periods of 10 windows, so that the ceiling steps of phase 4 reach the sequencer
+    short_timebase(400, 10);
 
     // Low limits at the boot codes, before DVFS runs, with BOOT_VCODE at its reset value on
     // domains 0 and 1 and moved on the others, 0 included
