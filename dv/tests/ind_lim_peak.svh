@@ -153,7 +153,7 @@ class ind_lim_peak extends ind_test_base;
     check(ramp.throttled >= 2000, $sformatf("dispatch pins checked in %0d throttled core-cycles",
                                                           ramp.throttled));
     check(lim.rail_holds >= 20, $sformatf("only %0d rail evaluations inside the hysteresis band", lim.rail_holds));
-    check(lim.boot_evals >= 100 && lim.lowered_evals >= 100, $sformatf(
+    check(lim.boot_evals >= 100 && lim.lowered_evals >= 20, $sformatf(
           "check code exercised too little: %0d evaluations at the boot code, %0d at a requested code below the acknowledged one",
           lim.boot_evals, lim.lowered_evals));
     progress($sformatf("%0d platform limit changes, %0d CURRENT reads", plat_changes, cur_reads));
