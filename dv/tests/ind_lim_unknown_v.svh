@@ -89,6 +89,34 @@ class ind_lim_unknown_v extends ind_test_base;
     check(acks == 0, $sformatf("%0d regulator acknowledges with DVFS off", acks));
     check(other_codes == 0, $sformatf("%0d domain-cycles with a state code other than 255", other_codes));
     progress($sformatf("%0d evaluations at the boot code, %0d at code 0", lim.boot_evals, lim.vzero_evals));
+
+    // Acknowledged codes once DVFS runs, then a block reset in mid-traffic makes every rail unknown again
+    progress("DVFS on until every domain runs, then a block reset in mid-traffic");
+    enable_dvfs();
+    run_phase(2000);
+    check(acks > 0, "no regulator acknowledge after the DVFS enable");
+    e0 = lim.boot_evals;
+    env.reset_dut(3, 1'b1);
+    env.wait_release();
+    for (int e = 0; e < NumEventsFixed; e++) wr(weight_addr(e), 1024);
+    wr(RegWeightShift, 10);
+    wr(RegIdleThr, 0);
+    wr(RegDispatchLevels, (15 << 8) | 15);
+    for (int d = 0; d < 4; d++) wr(dom_addr(d, DomPeakLimit), 10);
+    acks = 0;
+    other_codes = 0;
+    run_phase(4000);
+    for (int d = 0; d < 4; d++)
+    check(raised[d] > 0, $sformatf("no peak throttle on domain %0d after the reset, limit 10 at the boot code", d));
+    for (int d = 4; d < 8; d++)
+    check(raised[d] == 0, $sformatf("peak throttle on domain %0d after the reset in %0d cycles", d, raised[d]));
+    check(lim.boot_evals > e0 + 100, $sformatf("only %0d evaluations at the boot code after the reset",
+                                               lim.boot_evals - e0));
+    check(acks == 0 && other_codes == 0, $sformatf(
+          "after the reset with DVFS off: %0d acknowledges, %0d domain-cycles with a state code other than 255", acks,
+          other_codes));
+    progress($sformatf("%0d evaluations at the boot code after the reset, %0d resets seen by the model", lim.boot_evals - e0,
+                       env.resets));
     span_report();
   endtask
 endclass
