@@ -94,7 +94,8 @@ class ind_lim_unknown_v extends ind_test_base;
     progress("DVFS on until every domain runs, then a block reset in mid-traffic");
     enable_dvfs();
     run_phase(2000);
-    check(acks > 0, "no regulator acknowledge after the DVFS enable");
+    foreach (lim.volt.known[d])
+    check(lim.volt.known[d], $sformatf("domain %0d has taken no voltage acknowledge after the DVFS enable", d));
     e0 = lim.boot_evals;
     env.reset_dut(3, 1'b1);
     env.wait_release();
