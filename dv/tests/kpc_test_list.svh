@@ -65,6 +65,7 @@
 `KPC_TEST(ind_therm_screen)
 `KPC_TEST(ind_droop_ramp)
 `KPC_TEST(ind_lim_unknown_v)
+`KPC_TEST(slow_sock_false)
 `endif
 `KPC_TEST(ind_droop_edge)
 // Independent checks of estimation, PI loops, sequencing and the first allocation
