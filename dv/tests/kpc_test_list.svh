@@ -66,6 +66,8 @@
 `KPC_TEST(ind_droop_ramp)
 `KPC_TEST(ind_lim_unknown_v)
 `KPC_TEST(slow_sock_false)
+`KPC_TEST(ind_lim_bucket_short)
+`KPC_TEST(ind_lim_vcode0)
 `endif
 `KPC_TEST(ind_droop_edge)
 // Independent checks of estimation, PI loops, sequencing and the first allocation
