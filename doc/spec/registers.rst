@@ -50,7 +50,7 @@ request (cycle 0).
    * - Read of a telemetry counter
      - AR handshake
      - counter request sent in cycle 2
-     - RVALID the cycle after the counter answers, cycle 4 to 7
+     - RVALID the cycle after the counter answers, cycle 5 to 7
 
 A written value is seen by the other units from cycle 3 (the cycle in which
 BVALID rises), except for the shadowed registers, which the units see from the
@@ -520,6 +520,16 @@ Domain d occupies 0x0200 + 0x40 * d to 0x023F + 0x40 * d.
      - RO
      - 0x0
      - Domain power of the last window (the window sum of its cores).
+   * - 0x38
+     - BOOT_VCODE
+     - [7:0] BOOT_VCODE
+     - RW
+     - 60
+     - Rail voltage code of the domain from reset until the sequencer takes
+       its first voltage acknowledge. The current limits use it in that time
+       (see Current limits, Rail check). Set it to the lowest code your
+       rail can boot at. Like every domain register it is reached by
+       management only, and a partition's access returns SLVERR.
 
 Sensor, core and table blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
