@@ -6,9 +6,10 @@
 class ind_bucket_model extends kpc_scoreboard;
   localparam int unsigned RingDepth = 64;
   localparam longint unsigned Sat32 = 64'hFFFF_FFFF;
-  localparam longint unsigned PassLen = 324;
+  localparam longint unsigned PassLen = 307;  // close to the last allowance stored
   localparam longint unsigned Lead = 12;
-  localparam longint unsigned Slot = 39;
+  localparam longint unsigned Slot = 37;
+  localparam longint unsigned Store = 36;     // computation start to the cycle the allowance is stored
 
   kpc_env env;
   virtual kpc_pwr_probe_if p;
@@ -44,7 +45,6 @@ class ind_bucket_model extends kpc_scoreboard;
     bit restart;
     bit clean;
     longint unsigned r[MaxDomains];
-    longint unsigned v[MaxDomains];
     longint unsigned early[MaxDomains];
     longint unsigned late[MaxDomains];
     bit blocked[MaxDomains];
@@ -63,10 +63,17 @@ class ind_bucket_model extends kpc_scoreboard;
   } nchange_t;
   nchange_t nhist[$];
 
-  // Voltage codes of the first close, which the test keeps steady
-  longint unsigned vcode0[MaxDomains];
-  bit have_v = 1'b0;
+  // Check code of the rails: boot code until the first acknowledge, the lower code while a request is open
+  typedef longint unsigned codes_t[MaxDomains];
+  codes_t u_hist[longint unsigned];
+  codes_t u_now;
+  bit known[MaxDomains];
+  longint unsigned boot_code[MaxDomains];
   bit running = 1'b0;
+
+  // First cycle after the last reset, from which the conversion pipeline counts its reads
+  longint unsigned t_zero = 0;
+  bit in_reset = 1'b1;
 
   // Runs of wrong caps
   longint unsigned bad_run[MaxDomains];
@@ -78,7 +85,7 @@ class ind_bucket_model extends kpc_scoreboard;
   // Figures
   longint unsigned cap_exact = 0, cap_loose = 0, flag_exact = 0, flag_loose = 0;
   longint unsigned clean_closes = 0, inpass_closes = 0, other_closes = 0, restarts = 0;
-  longint unsigned blocked_cycles = 0, wraps = 0;
+  longint unsigned blocked_cycles = 0, wraps = 0, request_cycles = 0;
 
   function new(kpc_env env);
     super.new("ind_bucket_model");
@@ -88,6 +95,9 @@ class ind_bucket_model extends kpc_scoreboard;
       sust_limit[d] = 16'hFFFF;
       cap_min[d] = 0;
       cap_max[d] = 24'hFFFFFF;
+      boot_code[d] = 60;
+      known[d] = 1'b0;
+      u_now[d] = 60;
     end
     foreach (total[c]) total[c] = 0;
     foreach (cur[d]) begin
@@ -98,16 +108,16 @@ class ind_bucket_model extends kpc_scoreboard;
   endfunction
 
   // Allowance and cap of one domain from a close, with N bucket windows
-  function void expect_of(int k, int unsigned d, longint unsigned nw, output longint unsigned cap, output bit active);
+  function void expect_of(int k, int unsigned d, longint unsigned nw, longint unsigned v, output longint unsigned cap,
+                          output bit active);
     longint unsigned l = sust_limit[d];
     longint signed h;
-    longint unsigned q, pq, pl, v;
+    longint unsigned q, pq, pl;
     if (k < 0) begin
       cap = cap_max[d];
       active = 1'b0;
       return;
     end
-    v = closes[k].v[d];
     h = longint'(closes[k].w) * longint'(l) * longint'(nw) - longint'(closes[k].r[d]);
     if (h < 0) h = 0;
     if (h > longint'(Sat32)) h = longint'(Sat32);
@@ -153,6 +163,7 @@ class ind_bucket_model extends kpc_scoreboard;
     longint unsigned ns[$];
     bit ok = 1'b0;
     int unsigned options = 0;
+    longint unsigned v = read_code(d, t);
     allowed(d, t, is_cap ? cap_late : 0, ks);
     want = "";
     foreach (ks[i]) begin
@@ -160,7 +171,7 @@ class ind_bucket_model extends kpc_scoreboard;
       foreach (ns[j]) begin
         longint unsigned cap;
         bit active;
-        expect_of(ks[i], d, ns[j], cap, active);
+        expect_of(ks[i], d, ns[j], v, cap, active);
         options++;
         if ((is_cap && cap == seen) || (!is_cap && active == seen[0])) ok = 1'b1;
         want = {want, $sformatf(" %0d(close %0d, N %0d)", is_cap ? cap : longint'(active), ks[i], ns[j])};
@@ -178,6 +189,21 @@ class ind_bucket_model extends kpc_scoreboard;
     check(ok, $sformatf("cycle %0d: domain %0d FLAGS.SUST_ACTIVE %0b, allowed:%s", t, d, seen, want));
     if (exact) flag_exact++;
     else flag_loose++;
+  endfunction
+
+  // Check code of the read cycle whose conversion domain d shows in cycle t
+  function longint unsigned read_code(int unsigned d, longint unsigned t);
+    longint unsigned rd = t - 2;
+    while ((rd - t_zero) % MaxDomains != d) rd--;
+    if (!u_hist.exists(rd)) return u_now[d];
+    return u_hist[rd][d];
+  endfunction
+
+  // First cycle in which an allowance stored at the end of cycle x shows on the outputs of domain d
+  function longint unsigned shown(int unsigned d, longint unsigned x);
+    longint unsigned t = x + 1;
+    while ((t - t_zero) % MaxDomains != d) t++;
+    return t + 2;
   endfunction
 
   // Close of the bucket whose strobe was five cycles ago
@@ -209,15 +235,14 @@ class ind_bucket_model extends kpc_scoreboard;
       k.r[d] = 0;
       for (int unsigned i = 0; i < keep; i++) k.r[d] += ring[ring.size()-1-i][d];
       bucket[d] = 0;
-      k.v[d] = p.dom_state[d].vcode;
     end
     k.w = (k.w_reg < k.n + 1) ? k.w_reg : k.n + 1;
 
-    // Schedule of the caps: a normal pass from an idle engine is exact
+    // Schedule of the allowances: a normal pass from an idle engine is exact
     if (closes.size() == 0 || c > busy_ub + 1) begin
       k.clean = 1'b1;
       foreach (k.early[d]) begin
-        k.early[d] = c + Lead + Slot * d + Slot;
+        k.early[d] = shown(d, c + Lead + Slot * d + Store);
         k.late[d] = k.early[d];
         k.blocked[d] = 1'b0;
       end
@@ -226,26 +251,26 @@ class ind_bucket_model extends kpc_scoreboard;
       busy_ub = c + PassLen;
       clean_closes++;
     end else if (exact_valid && c <= exact_c + PassLen) begin
-      // Domains whose computation started before the close keep their cap until the pass ends
+      // Domains whose computation started before the close keep their allowance until the pass ends
       k.clean = 1'b0;
       foreach (k.early[d]) begin
         longint unsigned a = exact_c + Lead + Slot * d;
-        k.blocked[d] = a < c;
-        k.early[d] = k.blocked[d] ? exact_c + PassLen + 1 : a + Slot;
-        k.late[d] = exact_c + PassLen + Lead + Slot * d + Slot;
+        k.blocked[d] = a + 1 < c;
+        k.early[d] = k.blocked[d] ? exact_c + PassLen + 4 : shown(d, a + Store);
+        k.late[d] = exact_c + PassLen + Lead + Slot * d + Store + MaxDomains + 1;
       end
-      busy_ub = exact_c + 2 * PassLen;
+      busy_ub = exact_c + 2 * PassLen + Lead;
       inpass_closes++;
     end else begin
       // Close during a pass of unknown timing: shown after the current and the next pass at the latest
       k.clean = 1'b0;
       foreach (k.early[d]) begin
         k.blocked[d] = 1'b0;
-        k.early[d] = c + Slot + 1;
-        k.late[d] = c + PassLen + Lead + Slot * d + Slot;
+        k.early[d] = c + Slot + 3;
+        k.late[d] = c + PassLen + Lead + Slot * d + Store + MaxDomains + 1;
       end
       exact_valid = 1'b0;
-      if (busy_ub < c + 2 * PassLen) busy_ub = c + 2 * PassLen;
+      if (busy_ub < c + 2 * PassLen + Lead) busy_ub = c + 2 * PassLen + Lead;
       other_closes++;
     end
     closes.push_back(k);
@@ -254,7 +279,7 @@ class ind_bucket_model extends kpc_scoreboard;
       foreach (k.r[d]) begin
         longint unsigned cap;
         bit active;
-        expect_of(closes.size() - 1, d, p.glob.bucket_windows, cap, active);
+        expect_of(closes.size() - 1, d, p.glob.bucket_windows, u_now[d], cap, active);
         line = {line, $sformatf(" %0d:%0d/%0d%s", d, k.r[d], cap, active ? "a" : "")};
       end
       info($sformatf("close %0d in cycle %0d, %s, W %0d, n %0d, w %0d%s, N %0d, R/cap:%s", closes.size() - 1, c,
@@ -264,13 +289,31 @@ class ind_bucket_model extends kpc_scoreboard;
   endfunction
 
   task automatic run();
+    while (kpc_ref_pkg::probe == null) @(posedge env.vif.clk);
     p = kpc_ref_pkg::probe;
     running = 1'b1;
     forever begin
       longint unsigned t;
       @(posedge env.vif.clk);
       t = env.vif.cycle;
-      if (p.rst_n !== 1'b1) continue;
+      if (p.rst_n !== 1'b1) begin
+        in_reset = 1'b1;
+        continue;
+      end
+      if (in_reset) begin
+        t_zero = t;
+        foreach (known[d]) known[d] = 1'b0;
+      end
+      in_reset = 1'b0;
+
+      // Check code of this cycle
+      foreach (u_now[d]) begin
+        longint unsigned b = known[d] ? p.dom_state[d].vcode : boot_code[d];
+        u_now[d] = (env.vif.vr_req[d].req && env.vif.vr_req[d].code < b) ? env.vif.vr_req[d].code : b;
+        if (env.vif.vr_req[d].req) request_cycles++;
+      end
+      u_hist[t] = u_now;
+      if (u_hist.exists(t - 32)) u_hist.delete(t - 32);
 
       // Bucket windows in force
       if (nhist.size() == 0 || nhist[$].value != p.glob.bucket_windows) begin
@@ -280,17 +323,10 @@ class ind_bucket_model extends kpc_scoreboard;
         nhist.push_back(nc);
       end
 
-      // Voltage codes stay at those of the first close
-      if (have_v)
-        foreach (vcode0[d])
-          if (p.dom_state[d].vcode != vcode0[d])
-            error($sformatf("cycle %0d: domain %0d voltage code %0d moved from %0d, the check needs it steady", t,
-                            d, p.dom_state[d].vcode, vcode0[d]));
-
       // Domain current of this cycle's record at its own code
       if (p.est.valid && p.est.core < MaxCores) begin
         int unsigned d = p.est.core / 4;
-        longint unsigned pw = 0, v = p.dom_state[d].vcode;
+        longint unsigned pw = 0, v = u_now[d];
         total[p.est.core] = p.est.total;
         for (int unsigned c = 4 * d; c < 4 * d + 4; c++) pw += total[c];
         cur[d] = (v == 0) ? 0 : (25 * pw) / (2 * v);
@@ -312,15 +348,11 @@ class ind_bucket_model extends kpc_scoreboard;
       if (close_due && t == close_at) begin
         close_due = 1'b0;
         close_bucket(t);
-        if (!have_v) begin
-          foreach (vcode0[d]) vcode0[d] = closes[$].v[d];
-          have_v = 1'b1;
-        end
       end
 
       // Caps on the allocator input
       if (check_caps)
-        foreach (vcode0[d]) begin
+        for (int unsigned d = 0; d < MaxDomains; d++) begin
           bit exact;
           string want;
           longint unsigned seen = p.dom_cap[d];
@@ -331,6 +363,9 @@ class ind_bucket_model extends kpc_scoreboard;
           else cap_loose++;
           if (closes.size() > 0 && closes[$].blocked[d] && t < closes[$].early[d]) blocked_cycles++;
         end
+
+      // An acknowledge taken in this cycle makes the rail known from the next
+      foreach (known[d]) if (env.vif.vr_req[d].req && env.vif.vr_rsp[d].ack) known[d] = 1'b1;
     end
   endtask
 
@@ -361,7 +396,7 @@ class ind_bucket_model extends kpc_scoreboard;
         if (ks[i] < 0 || j < 0 || j >= closes.size() || j == ks[i]) continue;
         keep = closes[ks[i]];
         closes[ks[i]].w = closes[j].w;
-        expect_of(ks[i], d, nhist[$].value, cap, active);
+        expect_of(ks[i], d, nhist[$].value, read_code(d, t), cap, active);
         closes[ks[i]] = keep;
         if (cap == seen) begin
           mixed_runs++;
@@ -385,8 +420,8 @@ class ind_bucket_model extends kpc_scoreboard;
              name, bad_cycles, mixed_runs);
     $display("%s: %0d checks, %0d errors, %0d closes (%0d clean, %0d in an exact pass, %0d other), %0d ring restarts, %0d words past the ring depth",
              name, checks, errors, closes.size(), clean_closes, inpass_closes, other_closes, restarts, wraps);
-    $display("%s: caps %0d domain-cycles exact, %0d with several allowed values, %0d domain-cycles held in a pass after a close; flags %0d reads exact, %0d with several",
-             name, cap_exact, cap_loose, blocked_cycles, flag_exact, flag_loose);
+    $display("%s: caps %0d domain-cycles exact, %0d with several allowed values, %0d domain-cycles held in a pass after a close; flags %0d reads exact, %0d with several; %0d domain-cycles with a voltage request open",
+             name, cap_exact, cap_loose, blocked_cycles, flag_exact, flag_loose, request_cycles);
   endfunction
 endclass
 

@@ -8,6 +8,7 @@ class ind_lim_bucket_short extends ind_test_base;
   bit reading = 1'b0;
   int unsigned flag_reads = 0;
   int unsigned pend_period = 100;
+  bit moving = 1'b0;
 
   function new(kpc_env env);
     super.new(env, "ind_lim_bucket_short");
@@ -87,9 +88,11 @@ class ind_lim_bucket_short extends ind_test_base;
     real full_cur[MaxDomains];
 
     progress("reset, weights 1024 with shift 10, sensors masked, ratio floor and ceiling at the boot ratio");
-    ind_start();
     fork
       bm.run();
+    join_none
+    ind_start();
+    fork
       flag_reader();
     join_none
     wr(RegIdleThr, 0);
@@ -144,6 +147,19 @@ class ind_lim_bucket_short extends ind_test_base;
     // Window of 64 buckets, short buckets past the ring depth
     wr(RegSustWindow, 64);
     burst("250-cycle buckets with SUST_WINDOW 64", 250, 16, 4, 8);
+
+    // Voltage moving with the ratio ceiling, so the caps follow the check code between computations
+    progress("ratio ceiling moving between 10 and 20, SUST_WINDOW 6");
+    wr(RegSustWindow, 6);
+    moving = 1'b1;
+    fork
+      while (moving) begin
+        wr(RegRatioLimits, ($urandom_range(10, 20) << 8) | 8);
+        env.wait_cycles($urandom_range(600, 2000));
+      end
+    join_none
+    burst("200-cycle buckets with the voltage moving", 200, 20, 2, 8);
+    moving = 1'b0;
     reading = 1'b0;
     env.wait_cycles(100);
 
@@ -158,6 +174,7 @@ class ind_lim_bucket_short extends ind_test_base;
                                                        bm.wraps));
     check(bm.blocked_cycles >= 100, $sformatf("only %0d domain-cycles held in a pass", bm.blocked_cycles));
     check(bm.flag_exact >= 1000, $sformatf("only %0d exact FLAGS reads", bm.flag_exact));
+    check(bm.request_cycles >= 1000, $sformatf("voltage requests open in only %0d domain-cycles", bm.request_cycles));
     span_report();
   endtask
 endclass

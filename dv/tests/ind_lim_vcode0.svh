@@ -1,11 +1,12 @@
 // Current limits at voltage code 0
 
 `include "ind_common.svh"
-`include "ind_lim_model.svh"
+`include "ind_sock_model.svh"
 
 // Code-0 rules seen at the unit outputs
 class ind_vzero_mon extends kpc_ref_model;
   ind_capture cap;
+  ind_sock_model sock;
   int unsigned sock_dom = 5;       // domain whose rail stays clear, so its throttle is the socket flag
   bit hold_check = 1'b0;
 
@@ -18,9 +19,10 @@ class ind_vzero_mon extends kpc_ref_model;
   longint unsigned hold_cycles = 0, pwr_cycles = 0, zero_evals = 0;
   longint unsigned sock_sets_zero = 0, sock_clears_zero = 0, sock_changes = 0;
 
-  function new(ind_capture cap);
+  function new(ind_capture cap, ind_sock_model sock);
     super.new("ind_vzero_mon");
     this.cap = cap;
+    this.sock = sock;
     foreach (zero[d]) zero[d] = 1'b0;
   endfunction
 
@@ -32,9 +34,9 @@ class ind_vzero_mon extends kpc_ref_model;
       return;
     end
 
-    // Track how long each domain has been at code 0
+    // Track how long each domain's check code has been 0
     foreach (zero[d]) begin
-      bit now = r.dom_state[d].vcode == 0;
+      bit now = sock.u_at(d, s.cycle) == 0;
       if (now && !zero[d]) zero_since[d] = s.cycle;
       zero[d] = now;
     end
@@ -61,7 +63,7 @@ class ind_vzero_mon extends kpc_ref_model;
     if (have_last && r.peak_thr[sock_dom] != last_thr[sock_dom] && s.cycle >= 4) begin
       ind_probe_t e = cap.take(s.cycle - 4);
       sock_changes++;
-      if (e.valid && e.est.valid && e.est.core < MaxCores && e.dom_state[e.est.core/4].vcode == 0) begin
+      if (e.valid && e.est.valid && e.est.core < MaxCores && sock.u_at(e.est.core / 4, s.cycle - 4) == 0) begin
         if (r.peak_thr[sock_dom]) sock_sets_zero++;
         else sock_clears_zero++;
       end
@@ -79,17 +81,16 @@ class ind_vzero_mon extends kpc_ref_model;
 endclass
 
 class ind_lim_vcode0 extends ind_test_base;
-  ind_lim_model lim;
+  ind_sock_model sock;
   ind_vzero_mon mon;
   localparam int unsigned LowFloor = 4;
   localparam int unsigned HighFloor = 12;
 
   function new(kpc_env env);
     super.new(env, "ind_lim_vcode0");
-    lim = new(env.reg_ref);
-    lim.cap = cap;
-    env.add_ref_model(lim);
-    mon = new(cap);
+    sock = new(env.reg_ref, cap);
+    env.add_ref_model(sock);
+    mon = new(cap, sock);
     env.add_ref_model(mon);
   endfunction
 
@@ -156,6 +157,23 @@ class ind_lim_vcode0 extends ind_test_base;
     wr(RegBucketWindows, 2);
     env.evt_window = 200;
     env.set_activity(0, MaxCores - 1, 0.8);
+
+    // Phase 0: DVFS off, BOOT_VCODE 0 on domains 0 to 3, so their rails are checked at code 0
+    progress("phase 0: DVFS off, BOOT_VCODE 0 on domains 0 to 3 and 60 on 4 to 7");
+    for (int d = 0; d < 4; d++) wr(dom_addr(d, DomBootVcode), 0);
+    mon.hold_check = 1'b1;
+    env.wait_cycles(3000);
+    env.flush();
+    check(p.seq_peak_thr == 8'h00, $sformatf("phase 0: peak throttle 0x%02h, expected none at code 0", p.seq_peak_thr));
+    for (int unsigned d = 0; d < MaxDomains; d++) begin
+      rd(dom_addr(d, DomCurrent), v);
+      if (d < 4) check(v[15:0] == 0, $sformatf("phase 0: domain %0d at boot code 0, CURRENT %0d", d, v[15:0]));
+      else check(v[15:0] > 0, $sformatf("phase 0: domain %0d at boot code 60, CURRENT 0", d));
+      if (d < 4) check(p.dom_sust_pwr[d] == 0, $sformatf("phase 0: domain %0d limit power %0d at code 0", d,
+                                                         p.dom_sust_pwr[d]));
+    end
+    progress($sformatf("phase 0: %0d evaluations at code 0, throttle 0x%02h", sock.zero_evals, p.seq_peak_thr));
+    mon.hold_check = 1'b0;
     enable_dvfs();
     do begin
       env.wait_cycles(100);
@@ -223,7 +241,7 @@ class ind_lim_vcode0 extends ind_test_base;
     check(mon.sock_sets_zero > 0 && mon.sock_clears_zero > 0,
           $sformatf("socket flag set %0d and cleared %0d times by code-0 evaluations", mon.sock_sets_zero,
                     mon.sock_clears_zero));
-    check(lim.vzero_evals >= 200, $sformatf("reference model saw %0d evaluations at code 0", lim.vzero_evals));
+    check(sock.zero_evals >= 200, $sformatf("reference model saw %0d evaluations at code 0", sock.zero_evals));
     span_report();
   endtask
 endclass

@@ -1,4 +1,4 @@
-// Socket window model
+// Rail, socket and window model with the check code
 
 `ifndef IND_SOCK_MODEL_SVH
 `define IND_SOCK_MODEL_SVH
@@ -6,10 +6,47 @@
 class ind_sock_model extends kpc_ref_model;
   kpc_reg_ref regs;
   ind_capture cap;
+  bit check_flags = 1'b1;
 
-  // Latest totals and domain currents
+  // Latest totals, domain currents, flags and known rails
   longint unsigned total[MaxCores];
   longint unsigned cur[MaxDomains];
+  bit rail[MaxDomains];
+  bit sock = 1'b0;
+  bit known[MaxDomains];
+
+  // Check code of recent cycles
+  typedef longint unsigned codes_t[MaxDomains];
+  codes_t u_hist[longint unsigned];
+
+  // Flag changes waiting for their cycle, dom -1 for the socket flag
+  typedef struct {
+    longint unsigned at;
+    int dom;
+    bit value;
+  } flag_upd_t;
+  flag_upd_t flag_q[$];
+
+  // Socket evaluations waiting for their limit in cycle 3
+  typedef struct {
+    longint unsigned at;
+    longint unsigned sum;
+    longint unsigned base;
+    longint unsigned count;
+    longint unsigned win;
+    bit zero_code;
+  } sock_eval_t;
+  sock_eval_t sock_q[$];
+
+  // Sustained limit power, one domain read per cycle from reset
+  typedef struct {
+    longint unsigned at;
+    int unsigned dom;
+    longint unsigned value;
+  } lim_pwr_t;
+  lim_pwr_t lim_pwr_q[$];
+  longint unsigned lim_pwr[MaxDomains];
+  longint unsigned since_reset = 0;
 
   // Window state: socket current of the last window, records and strobes so far
   longint unsigned win_base = 0;
@@ -31,20 +68,20 @@ class ind_sock_model extends kpc_ref_model;
   } win_t;
   win_t wins[longint unsigned];
 
-  // Socket evaluations of recent cycles, for the rises four cycles later
+  // Socket flag rises by the evaluation that caused them
   typedef struct {
     longint unsigned win;
     bit sum_over;
-    bit proj_over;
-  } eval_t;
-  eval_t evals[longint unsigned];
+  } rise_t;
+  rise_t rise_at[longint unsigned];
 
-  // Throttle level of the last cycle
   logic [MaxDomains-1:0] last_thr = '0;
   bit seen_reset = 1'b0;
 
   // Figures
-  longint unsigned rail_over = 0, partial_rises = 0, lone_rises = 0, all_rises = 0, evaluations = 0;
+  longint unsigned evaluations = 0, zero_evals = 0, rail_sets = 0, rail_clears = 0, rail_over = 0;
+  longint unsigned sock_sets = 0, sock_clears = 0, sock_rises = 0, all_rises = 0, partial_rises = 0, lone_rises = 0;
+  longint unsigned zero_sock_sets = 0, zero_sock_clears = 0, lowered_evals = 0, boot_evals = 0;
 
   function new(kpc_reg_ref regs, ind_capture cap);
     super.new("ind_sock_model");
@@ -55,13 +92,24 @@ class ind_sock_model extends kpc_ref_model;
 
   function void reset_state();
     foreach (total[c]) total[c] = 0;
-    foreach (cur[d]) cur[d] = 0;
+    foreach (cur[d]) begin
+      cur[d] = 0;
+      rail[d] = 1'b0;
+      known[d] = 1'b0;
+      lim_pwr[d] = 0;
+    end
+    sock = 1'b0;
+    flag_q.delete();
+    sock_q.delete();
+    lim_pwr_q.delete();
+    since_reset = 0;
     win_base = 0;
     records = 0;
     strobes = 0;
     last_strobe = 0;
     wins.delete();
-    evals.delete();
+    rise_at.delete();
+    u_hist.delete();
     last_thr = '0;
   endfunction
 
@@ -81,9 +129,15 @@ class ind_sock_model extends kpc_ref_model;
     end
   endfunction
 
+  // Check code of domain d in cycle t, 256 if that cycle is not known
+  function longint unsigned u_at(int unsigned d, longint unsigned t);
+    if (!u_hist.exists(t)) return 256;
+    return u_hist[t][d];
+  endfunction
+
   virtual function void cycle(const ref kpc_snap_t s);
     ind_probe_t r;
-    logic [MaxDomains-1:0] thr;
+    codes_t u;
     if (cap == null) return;
     r = cap.take(s.cycle);
     if (!r.valid) return;
@@ -94,58 +148,150 @@ class ind_sock_model extends kpc_ref_model;
     end
     if (!seen_reset) return;
 
+    // Check code: the boot code until the first acknowledge, the lower code while a request is open
+    foreach (u[d]) begin
+      longint unsigned b = known[d] ? r.dom_state[d].vcode : (regs.get(dom_addr(d, DomBootVcode)) & 8'hFF);
+      u[d] = (s.vr_req[d].req && s.vr_req[d].code < b) ? s.vr_req[d].code : b;
+    end
+    u_hist[s.cycle] = u;
+    if (u_hist.exists(s.cycle - 64)) u_hist.delete(s.cycle - 64);
+
+    // Limit power visible two cycles after its read
+    while (lim_pwr_q.size() > 0 && lim_pwr_q[0].at <= s.cycle) begin
+      lim_pwr_t x = lim_pwr_q.pop_front();
+      lim_pwr[x.dom] = x.value;
+    end
+    if (check_flags)
+      foreach (lim_pwr[d]) begin
+        checks++;
+        if (r.sust_pwr[d] != pwr_t'(lim_pwr[d]))
+          error($sformatf("cycle %0d: domain %0d sustained limit power %0d, model %0d", s.cycle, d, r.sust_pwr[d],
+                          lim_pwr[d]));
+      end
+    begin
+      lim_pwr_t x;
+      x.dom = since_reset % MaxDomains;
+      x.at = s.cycle + 2;
+      x.value = ((regs.get(dom_addr(x.dom, DomSustLimit)) & 16'hFFFF) * u[x.dom] * 5242) >> 16;
+      lim_pwr_q.push_back(x);
+      since_reset++;
+    end
+
+    // Socket evaluations reach cycle 3 and read the platform limit and hysteresis
+    while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
+      sock_eval_t e = sock_q.pop_front();
+      longint unsigned lim = r.plat_cur_limit;
+      longint unsigned hy = r.glob.peak_hyst;
+      longint unsigned rel = (lim > hy) ? lim - hy : 0;
+      longint proj = 32 * (longint'(e.sum) - longint'(e.base));
+      bit proj_over = proj > longint'(e.count) * (longint'(lim) - longint'(e.base));
+      bit proj_low = proj <= longint'(e.count) * (longint'(rel) - longint'(e.base));
+      if (e.sum > lim || proj_over) begin
+        flag_upd_t x;
+        x.at = s.cycle + 1;
+        x.dom = -1;
+        x.value = 1'b1;
+        flag_q.push_back(x);
+        sock_sets++;
+        if (!sock) begin
+          rise_t rr;
+          rr.win = e.win;
+          rr.sum_over = e.sum > lim;
+          rise_at[s.cycle+1] = rr;
+          if (e.zero_code) zero_sock_sets++;
+        end
+      end else if (e.sum <= rel && proj_low) begin
+        flag_upd_t x;
+        x.at = s.cycle + 1;
+        x.dom = -1;
+        x.value = 1'b0;
+        flag_q.push_back(x);
+        sock_clears++;
+        if (sock && e.zero_code) zero_sock_clears++;
+      end
+    end
+
+    // Flags loaded at the edges before this cycle
+    while (flag_q.size() > 0 && flag_q[0].at <= s.cycle) begin
+      flag_upd_t x = flag_q.pop_front();
+      if (x.dom < 0) sock = x.value;
+      else rail[x.dom] = x.value;
+    end
+
+    // Peak throttle against the model
+    if (check_flags)
+      foreach (rail[d]) begin
+        checks++;
+        if (r.peak_thr[d] !== (rail[d] | sock))
+          error($sformatf("cycle %0d: domain %0d peak throttle %0b, model %0b (rail %0b, socket %0b)", s.cycle, d,
+                          r.peak_thr[d], rail[d] | sock, rail[d], sock));
+      end
+
     // Rises of the throttle level: every domain at once is the socket flag
-    thr = r.peak_thr;
-    if (thr != '0 && (thr & ~last_thr) != '0) begin
-      if (thr == '1 && last_thr != '1) begin
+    if (r.peak_thr != '0 && (r.peak_thr & ~last_thr) != '0) begin
+      if (r.peak_thr == '1 && last_thr != '1) begin
         all_rises++;
-        if (evals.exists(s.cycle - 4)) begin
-          eval_t e = evals[s.cycle-4];
-          touch(e.win);
-          wins[e.win].rises++;
-          if (!e.sum_over) wins[e.win].proj_rises++;
+        if (rise_at.exists(s.cycle)) begin
+          touch(rise_at[s.cycle].win);
+          wins[rise_at[s.cycle].win].rises++;
+          if (!rise_at[s.cycle].sum_over) wins[rise_at[s.cycle].win].proj_rises++;
         end else lone_rises++;
       end else partial_rises++;
     end
-    if (thr == '1 && s.cycle >= 4) begin
+    if (rise_at.exists(s.cycle)) rise_at.delete(s.cycle);
+    if (r.peak_thr == '1 && s.cycle >= 4) begin
       // The level of this cycle comes from evaluations up to cycle t - 4
       longint unsigned k = strobes;
       if (strobes > 0 && last_strobe >= s.cycle - 4) k = strobes - 1;
       touch(k);
       wins[k].throttled = 1'b1;
     end
-    last_thr = thr;
-    if (evals.exists(s.cycle - 8)) evals.delete(s.cycle - 8);
+    last_thr = r.peak_thr;
 
-    // Rail and socket evaluation of this cycle's record
+    // Rail evaluation and socket sum of this cycle's record
     if (r.est.valid && r.est.core < MaxCores) begin
       int unsigned c = r.est.core;
       int unsigned d = c / 4;
-      longint unsigned p = 0, v, sum = 0, lim, n;
-      longint proj;
-      eval_t e;
+      longint unsigned p = 0, v = u[d], sum = 0, lim, hy, rel;
+      sock_eval_t e;
       total[c] = r.est.total;
       for (int unsigned k = 4 * d; k < 4 * d + 4; k++) p += total[k];
-      v = r.dom_state[d].vcode;
       lim = regs.get(dom_addr(d, DomPeakLimit)) & 16'hFFFF;
       if (r.plat_cur_limit < lim) lim = r.plat_cur_limit;
-      if (v == 0) cur[d] = 0;
-      else begin
-        if (25 * p > 2 * lim * v) rail_over++;
+      hy = r.glob.peak_hyst;
+      rel = (lim > hy) ? lim - hy : 0;
+      evaluations++;
+      if (!known[d]) boot_evals++;
+      if (v < r.dom_state[d].vcode && known[d]) lowered_evals++;
+      if (v == 0) begin
+        zero_evals++;
+        cur[d] = 0;
+      end else begin
+        flag_upd_t x;
+        x.at = s.cycle + 4;
+        x.dom = d;
+        if (25 * p > 2 * lim * v) begin
+          x.value = 1'b1;
+          flag_q.push_back(x);
+          rail_sets++;
+          rail_over++;
+        end else if (25 * p <= 2 * rel * v) begin
+          x.value = 1'b0;
+          flag_q.push_back(x);
+          rail_clears++;
+        end
         cur[d] = (25 * p) / (2 * v);
         if (cur[d] > 65535) cur[d] = 65535;
       end
       foreach (cur[k]) sum += cur[k];
       records++;
-      evaluations++;
-      n = (records > 32) ? 32 : ((records < 8) ? 8 : records);
-      // Limit of cycle 3, steady in the measured spans
-      lim = r.plat_cur_limit;
-      proj = 32 * (longint'(sum) - longint'(win_base));
+      e.at = s.cycle + 3;
+      e.sum = sum;
+      e.base = win_base;
+      e.count = (records > 32) ? 32 : ((records < 8) ? 8 : records);
       e.win = strobes;
-      e.sum_over = sum > lim;
-      e.proj_over = proj > longint'(n) * (longint'(lim) - longint'(win_base));
-      evals[s.cycle] = e;
+      e.zero_code = (v == 0);
+      sock_q.push_back(e);
       touch(strobes);
       if (sum > wins[strobes].peak_sum) wins[strobes].peak_sum = sum;
     end
@@ -165,6 +311,17 @@ class ind_sock_model extends kpc_ref_model;
       records = 0;
       strobes++;
     end
+
+    // An acknowledge taken in this cycle makes the rail known from the next
+    foreach (known[d]) if (s.vr_req[d].req && s.vr_rsp[d].ack) known[d] = 1'b1;
+  endfunction
+
+  virtual function void report();
+    $display("%s: %0d checks, %0d errors, %0d evaluations (%0d at code 0, %0d at the boot code, %0d at a lowered code)",
+             name, checks, errors, evaluations, zero_evals, boot_evals, lowered_evals);
+    $display("%s: rail set %0d, clear %0d; socket set %0d, clear %0d, %0d all-domain rises (%0d partial); code-0 evaluations set the socket flag %0d times and cleared it %0d times",
+             name, rail_sets, rail_clears, sock_sets, sock_clears, all_rises, partial_rises, zero_sock_sets,
+             zero_sock_clears);
   endfunction
 endclass
 

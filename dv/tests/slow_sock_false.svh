@@ -1,12 +1,10 @@
 // False socket throttles under random load below the platform limit
 
 `include "ind_common.svh"
-`include "ind_lim_model.svh"
 `include "ind_sock_model.svh"
 
 class slow_sock_false extends ind_test_base;
   ind_sock_model sock;
-  ind_lim_model lim;
   int unsigned windows = 250;      // measured windows per phase
   int unsigned calib_windows = 100;
   real max_rate = 0.01;
@@ -31,9 +29,6 @@ class slow_sock_false extends ind_test_base;
     super.new(env, "slow_sock_false");
     sock = new(env.reg_ref, cap);
     env.add_ref_model(sock);
-    lim = new(env.reg_ref);
-    lim.cap = cap;
-    env.add_ref_model(lim);
   endfunction
 
   // Wait until the model has closed the given number of windows
@@ -180,13 +175,13 @@ class slow_sock_false extends ind_test_base;
     end
 
     // Only the socket flag acts: no rail crosses its limit and every rise is all domains at once
-    check(sock.rail_over == 0, $sformatf("%0d rail evaluations above the rail limit", sock.rail_over));
+    check(sock.rail_sets == 0, $sformatf("%0d rail evaluations above the rail limit", sock.rail_sets));
     check(sock.partial_rises == 0, $sformatf("%0d throttle rises on part of the domains", sock.partial_rises));
     check(sock.lone_rises == 0, $sformatf("%0d socket rises without an evaluation four cycles before",
                                           sock.lone_rises));
     check(sock.evaluations > 32 * 2 * windows, $sformatf("only %0d evaluations", sock.evaluations));
     progress($sformatf("%0d evaluations, %0d socket rises in all, %0d rail evaluations over, %0d partial rises",
-                       sock.evaluations, sock.all_rises, sock.rail_over, sock.partial_rises));
+                       sock.evaluations, sock.all_rises, sock.rail_sets, sock.partial_rises));
     span_report();
   endtask
 endclass
