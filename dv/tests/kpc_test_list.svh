@@ -65,6 +65,9 @@
 `KPC_TEST(ind_therm_screen)
 `KPC_TEST(ind_droop_ramp)
 `KPC_TEST(ind_lim_unknown_v)
+`KPC_TEST(slow_sock_false)
+`KPC_TEST(ind_lim_bucket_short)
+`KPC_TEST(ind_lim_vcode0)
 `endif
 // Current limits at the boot voltage and across voltage changes
 `ifdef KPC_PWR_PROBE
