@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the architecture. They worked concrete
 cases through the plan and reported the faults they could show. Later
 readings of the design against the requirements added the R cases: R-1 to
-R-6 are cases worked through the RTL, and R-7 to R-15 are
-findings from reading the RTL and its known issues. The table
+R-6 are cases worked through the RTL, and R-7 to R-17 are
+findings from reading the RTL, its known issues and the independent checks. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
 unless they name a unit testbench (``dv/unit/<unit>``).
@@ -391,3 +391,16 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        is open, kept after its acknowledge, a raise to 220 kept at 180 until
        its acknowledge), the per-cycle model check of the check code in the
        same bench, ``slow_rail_vlower``
+   * - R-17
+     - Medium
+     - With buckets of 250 cycles, shorter than an allowance pass, a close
+       inside the pass updated the running sums at once but the averaging
+       length ``w`` only at the start of the next pass. A domain computed
+       after that close combined the new running sum with the old ``w``, so
+       its cap and SUST_ACTIVE matched no close for one pass (found by an
+       independent check, 17 such passes in one seed).
+     - A computation takes ``R[d]`` and ``w`` together in its start cycle,
+       and no computation starts while the ring update of a close is
+       running. It then uses the latest close whose update has ended.
+     - ``ind_lim_bucket_short`` (seeds 1 and 2, every allowance matched
+       against the running sum and ``w`` of one close)

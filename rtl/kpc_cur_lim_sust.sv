@@ -83,6 +83,8 @@ module kpc_cur_lim_sust
   dom_idx_t                     cap_dom_q;
   logic                         again_q;
   ring_count_t                  eff_window_q;
+  run_t                         run_snap_q;
+  logic                         ring_busy;
   logic        [       LnW-1:0] ln_q;
   wln_t                         wln_q;
   bucket_t                      head_q;
@@ -258,9 +260,12 @@ module kpc_cur_lim_sust
       .rdata_o(ram_rdata)
   );
 
-  // Buckets in the averaging window, including the next one
+  // Buckets in the averaging window, including the next one. A close moves
+  // the window, the count and the running sums over several cycles, so no
+  // allowance starts until the ring update has ended.
+  assign ring_busy = close || (ring_state_q != RingIdle) || upd1_valid_q;
   assign next_eff  = (count_q < window_q) ? count_q + 1'b1 : window_q;
-  assign run_wide  = wln_t'(run_q[cap_dom_q]);
+  assign run_wide  = wln_t'(run_snap_q);
   assign head_full = (wln_q > run_wide) ? wln_q - run_wide : '0;
 
   // Allowance of one domain at a time through the divider
@@ -289,6 +294,7 @@ module kpc_cur_lim_sust
       cap_dom_q      <= '0;
       again_q        <= 1'b0;
       eff_window_q   <= '0;
+      run_snap_q     <= '0;
       ln_q           <= '0;
       wln_q          <= '0;
       head_q         <= '0;
@@ -304,16 +310,20 @@ module kpc_cur_lim_sust
       case (cap_state_q)
         CapIdle: begin
           if (ring_done_q) begin
-            cap_state_q  <= CapProduct;
-            cap_dom_q    <= '0;
-            eff_window_q <= next_eff;
+            cap_state_q <= CapProduct;
+            cap_dom_q   <= '0;
           end
         end
+        // Take the running sum and the window of the same close
         CapProduct: begin
-          ln_q        <= LnW'(sust_limit_i[cap_dom_q]) * LnW'(bucket_windows_i);
-          limit_q     <= sust_limit_i[cap_dom_q];
-          divisor_q   <= bucket_windows_i;
-          cap_state_q <= CapWindow;
+          if (!ring_busy) begin
+            ln_q         <= LnW'(sust_limit_i[cap_dom_q]) * LnW'(bucket_windows_i);
+            limit_q      <= sust_limit_i[cap_dom_q];
+            divisor_q    <= bucket_windows_i;
+            eff_window_q <= next_eff;
+            run_snap_q   <= run_q[cap_dom_q];
+            cap_state_q  <= CapWindow;
+          end
         end
         CapWindow: begin
           wln_q       <= wln_t'(ln_q) * wln_t'(eff_window_q);
@@ -336,10 +346,9 @@ module kpc_cur_lim_sust
               cap_dom_q   <= cap_dom_q + 1'b1;
               cap_state_q <= CapProduct;
             end else if (again_q || ring_done_q) begin
-              again_q      <= 1'b0;
-              cap_dom_q    <= '0;
-              eff_window_q <= next_eff;
-              cap_state_q  <= CapProduct;
+              again_q     <= 1'b0;
+              cap_dom_q   <= '0;
+              cap_state_q <= CapProduct;
             end else begin
               cap_state_q <= CapIdle;
             end

@@ -364,8 +364,8 @@ restart.
 
 The unit then computes the allowances of the domains in index order. The
 computation of domain ``d`` starts in cycle ``a = c + 12 + 37*d`` and reads
-``L = dom_i[d].sust_limit`` and ``N = glob_i.bucket_windows`` in cycle
-``a``.
+``L = dom_i[d].sust_limit``, ``N = glob_i.bucket_windows``, the running
+sum ``R[d]`` and the averaging length ``w`` in cycle ``a``.
 
 .. list-table::
    :header-rows: 1
@@ -408,7 +408,13 @@ cycles per domain), so the last allowance is stored in cycle ``c + 307``.
 This schedule holds when buckets are at least 296 cycles apart. With
 shorter buckets every bucket still enters the ring, and a close that
 arrives while the allowances are being computed starts another pass from
-domain 0 when the current pass ends, so allowances may skip buckets.
+domain 0 when the current pass ends, so allowances may skip buckets. The
+ring update of a close ``c'`` changes ``w`` and the running sums from cycle
+``c'`` to cycle ``c' + ND + 2``. A computation due to start in one of those
+cycles waits and starts in cycle ``c' + ND + 3``, so every allowance is
+formed from the ``R[d]`` and ``w`` of one close, the latest whose ring
+update has ended. The computations after it move by the same number of
+cycles.
 
 Cap and limit power
 ~~~~~~~~~~~~~~~~~~~
