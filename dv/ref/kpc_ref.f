@@ -6,3 +6,4 @@ dv/ref/kpc_pwr_probe.sv
 dv/ref/kpc_ind_probe_if.sv
 dv/ref/kpc_ind_pkg.sv
 dv/ref/kpc_ind_probe.sv
+dv/ref/kpc_ind_force.sv

@@ -64,7 +64,7 @@ class ind_capture;
   endtask
 
   // Record of one cycle, valid clear if none was taken
-  function ind_probe_t take(longint unsigned cycle);
+  virtual function ind_probe_t take(longint unsigned cycle);
     ind_probe_t r;
     r.valid = 1'b0;
     if (rec.exists(cycle)) r = rec[cycle];

@@ -74,3 +74,9 @@
 `KPC_TEST(ind_pi_guard)
 `KPC_TEST(ind_seq_rules)
 `endif
+// Independent checks of the budget guard floor, capping off and the allocation-to-PI hand-over
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_guard_zero)
+`KPC_TEST(ind_cap_off)
+`KPC_TEST(ind_alloc_pi_busy)
+`endif
