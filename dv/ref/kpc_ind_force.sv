@@ -2,8 +2,8 @@
 
 interface kpc_ind_guard_force_if;
   import kpc_pkg::*;
-  logic                   en;
-  disp_t [MaxCores-1:0]   cap;
+  logic                 en;
+  disp_t [MaxCores-1:0] cap;
 endinterface
 
 interface kpc_ind_tick_force_if;
@@ -15,7 +15,7 @@ endinterface
 package kpc_ind_force_pkg;
   // Set by the bound force modules, one instance each
   virtual kpc_ind_guard_force_if guard_force;
-  virtual kpc_ind_tick_force_if  tick_force;
+  virtual kpc_ind_tick_force_if tick_force;
   int unsigned guard_binds = 0;
   int unsigned tick_binds = 0;
 endpackage

@@ -19,7 +19,7 @@ class ind_alloc_pi_busy extends ind_pi_base;
 
   // Large load swings, so that every allocation moves the budgets
   function void draw_loads();
-    foreach (env.core[c]) set_direct(c, c, 0.3 + 3.7 * real'($urandom_range(0, 100)) / 100.0);
+    foreach (env.core[c]) set_direct(c, c, 0.2 + 2.0 * real'($urandom_range(0, 100)) / 100.0);
   endfunction
 
   // Demands and limit for the next boundary. The surplus claims never fit, so the latency stays.
@@ -68,9 +68,17 @@ class ind_alloc_pi_busy extends ind_pi_base;
         draw_demands();
       join_none
       reads_around(s + x - 8, s + x + UpdateCyclesTop + 8);
-      progress($sformatf("period of strobe %0d: guard windows at done_o %0d (%0d decisive), before it %0d (%0d), in the update %0d (%0d); %0d reads checked",
-                         s, model.windows_at_done, model.decisive_at_done, model.windows_before_done,
-                         model.decisive_before_done, model.windows_in_busy, model.decisive_in_busy, model.reads_checked));
+      progress($sformatf(
+               "period of strobe %0d: guard windows at done_o %0d (%0d decisive), before it %0d (%0d), in the update %0d (%0d); %0d reads checked",
+               s,
+               model.windows_at_done,
+               model.decisive_at_done,
+               model.windows_before_done,
+               model.decisive_before_done,
+               model.windows_in_busy,
+               model.decisive_in_busy,
+               model.reads_checked
+               ));
     end
   endtask
 
@@ -91,8 +99,8 @@ class ind_alloc_pi_busy extends ind_pi_base;
     pwr_wr(RegMode, 32'h0000_0400);
     pwr_wr(RegSocketLimit, 48 * 1024);
     for (int q = 0; q < 4; q++) set_part(q, 30.0, 2.0, -1.0, q + 1);
-    pwr_wr(RegKp, 64);
-    pwr_wr(RegKi, 256);
+    pwr_wr(RegKp, 1024);
+    pwr_wr(RegKi, 512);
     pwr_wr(RegGainShift, 8);
     pwr_wr(RegGuardMargin, 32'h40);
     draw_loads();
@@ -119,15 +127,21 @@ class ind_alloc_pi_busy extends ind_pi_base;
     env.wait_cycles(400);
     env.flush();
 
-    progress($sformatf("PI model: %0d cycles, %0d updates, %0d of them with other ratios on the budgets before, %0d reads (%0d with old and new values apart)",
-                       model.cycles, model.updates, model.decisive_updates, model.reads_checked, model.reads_decisive));
+    progress($sformatf(
+             "PI model: %0d cycles, %0d updates, %0d of them with other ratios on the budgets before, %0d reads (%0d with old and new values apart)",
+             model.cycles,
+             model.updates,
+             model.decisive_updates,
+             model.reads_checked,
+             model.reads_decisive
+             ));
     check(steady_latency() == x, $sformatf("allocation latency moved from %0d to %0d", x, steady_latency()));
     check(model.windows_at_done >= 3 && model.decisive_at_done >= 1, "no decisive guard window in the done_o cycle");
     check(model.windows_before_done >= 3 && model.decisive_before_done >= 1,
           "no decisive guard window in the cycle before done_o");
     check(model.windows_in_busy >= 3 && model.decisive_in_busy >= 1, "no decisive guard window during the update");
-    check(model.decisive_updates >= 6, $sformatf("only %0d updates tell the new budgets from the old",
-                                                 model.decisive_updates));
+    check(model.decisive_updates >= 6, $sformatf(
+          "only %0d updates tell the new budgets from the old", model.decisive_updates));
     check(model.reads_checked >= 200 && model.reads_decisive >= 20, "register reads around done_o too few");
     check(model.stimulus_errors == 0 && model.ambiguous_holds == 0 && model.unstable_updates == 0,
           "stimulus outside the model's cases");

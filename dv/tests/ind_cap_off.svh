@@ -26,7 +26,7 @@ class ind_cap_off extends ind_pi_base;
 
   function logic [31:0] ctrl_value(bit cap);
     logic [31:0] v = '0;
-    v[CtrlCapEn] = cap;
+    v[CtrlCapEn]   = cap;
     v[CtrlGuardEn] = 1'b1;
     return v;
   endfunction
@@ -58,7 +58,8 @@ class ind_cap_off extends ind_pi_base;
     s = next_strobe();
     floor_r = $urandom_range(4, 12);
     do ceil_r = (k % 2 == 0) ? $urandom_range(floor_r + 1, 40) : $urandom_range(2, floor_r); while (ceil_r == 20);
-    wr_at(RegRatioLimits, (ceil_r << 8) | floor_r, s + 1, $sformatf("ceiling %0d from the cycle after the strobe", ceil_r));
+    wr_at(RegRatioLimits, (ceil_r << 8) | floor_r, s + 1, $sformatf(
+          "ceiling %0d from the cycle after the strobe", ceil_r));
     wait_strobe_past(s, 4);
     s = next_strobe();
     wr_at(RegRatioLimits, (20 << 8) | 8, s + 2, "ceiling 20 from the publish cycle");
@@ -107,15 +108,23 @@ class ind_cap_off extends ind_pi_base;
     draw_loads();
     parts = (parts == 4) ? 3 : 4;
     wr_at(RegCtrl, ctrl_value(1'b1), s - 40, "CAP_EN on before the strobe");
-    wr_at(RegMode, 32'(parts << 8) | 32'(k % 3), s + 1, $sformatf("MODE with %0d partitions, cycle 2 at the strobe", parts));
+    wr_at(RegMode, 32'(parts << 8) | 32'(k % 3), s + 1, $sformatf(
+          "MODE with %0d partitions, cycle 2 at the strobe", parts));
     wait_strobe_past(s, 4);
     wait_alloc();
     s = next_strobe();
     wr_at(RegKi, $urandom_range(64, 512), s, "KI with cycle 2 one cycle before the strobe");
     wait_strobe_past(s, 4);
     wait_alloc();
-    progress($sformatf("round %0d: %0d ceiling publishes, %0d updates, %0d ignored strobes, %0d done-and-strobe updates, %0d errors",
-                       k, model.ceilings, model.updates, model.ignored_strobes, model.done_strobe_updates, model.errors));
+    progress($sformatf(
+             "round %0d: %0d ceiling publishes, %0d updates, %0d ignored strobes, %0d done-and-strobe updates, %0d errors",
+             k,
+             model.ceilings,
+             model.updates,
+             model.ignored_strobes,
+             model.done_strobe_updates,
+             model.errors
+             ));
   endtask
 
   virtual task run();
@@ -145,16 +154,36 @@ class ind_cap_off extends ind_pi_base;
     env.wait_cycles(400);
     env.flush();
 
-    progress($sformatf("PI model: %0d cycles, %0d updates, %0d ceiling publishes (%0d with the ceiling changed in the cycle after the strobe, %0d in the publish cycle), %0d cleared non-zero integrators",
-                       model.cycles, model.updates, model.ceilings, model.ceiling_new_limits, model.ceiling_old_limits,
-                       model.integrators_cleared));
-    progress($sformatf("allocator idle %0d cycles, %0d of them with capping off; %0d allocations done with capping off, %0d update cycles with capping off",
-                       model.idle_cycles, model.off_idle_cycles, model.off_during_alloc, model.off_update_cycles));
-    progress($sformatf("%0d forced PI strobes ignored during an update, %0d with done_o; %0d of %0d timed writes off target",
-                       model.ignored_strobes, model.done_strobe_updates, timed_misses, timed_writes));
+    progress($sformatf(
+             "PI model: %0d cycles, %0d updates, %0d ceiling publishes (%0d with the ceiling changed in the cycle after the strobe, %0d in the publish cycle), %0d cleared non-zero integrators",
+             model.cycles,
+             model.updates,
+             model.ceilings,
+             model.ceiling_new_limits,
+             model.ceiling_old_limits,
+             model.integrators_cleared
+             ));
+    progress($sformatf(
+             "allocator idle %0d cycles, %0d of them with capping off; %0d allocations done with capping off, %0d update cycles with capping off",
+             model.idle_cycles,
+             model.off_idle_cycles,
+             model.off_during_alloc,
+             model.off_update_cycles
+             ));
+    progress($sformatf(
+             "%0d forced PI strobes ignored during an update, %0d with done_o; %0d of %0d timed writes off target",
+             model.ignored_strobes,
+             model.done_strobe_updates,
+             timed_misses,
+             timed_writes
+             ));
     if (model.ambiguous_holds > 0)
-      progress($sformatf("%0d updates with holds that depend on the reading of an ignored strobe: %0d follow a snapshot at every strobe, %0d none at an ignored one",
-                         model.ambiguous_holds, model.reading_snapshot, model.reading_no_snapshot));
+      progress($sformatf(
+               "%0d updates with holds that depend on the reading of an ignored strobe: %0d follow a snapshot at every strobe, %0d none at an ignored one",
+               model.ambiguous_holds,
+               model.reading_snapshot,
+               model.reading_no_snapshot
+               ));
     check(model.ceilings >= 4 * rounds && model.ceiling_new_limits >= rounds && model.ceiling_old_limits >= rounds,
           "ceiling publishes or ratio limit changes around them not reached");
     check(model.off_during_alloc >= rounds && model.off_update_cycles >= 100 * rounds,

@@ -41,7 +41,9 @@ class ind_guard_zero extends ind_pi_base;
     for (int unsigned k = 0; k < periods; k++) begin
       int unsigned margin = 0;
       if (random_margin) begin
-        case ($urandom_range(0, 3))
+        case ($urandom_range(
+            0, 3
+        ))
           0: margin = 0;
           1: margin = 16'hFFFF;
           default: margin = $urandom_range(1, 1024);
@@ -49,9 +51,14 @@ class ind_guard_zero extends ind_pi_base;
       end
       pwr_wr(RegGuardMargin, margin);
       windows(20, 40);
-      progress($sformatf("period with margin %0d: %0d guard windows, %0d steps at the floor, %0d of them with a budget of 0, %0d held updates",
-                         margin, model.windows, model.guard_bottom, model.guard_zero_budget_bottom,
-                         model.guard_hold_updates));
+      progress($sformatf(
+               "period with margin %0d: %0d guard windows, %0d steps at the floor, %0d of them with a budget of 0, %0d held updates",
+               margin,
+               model.windows,
+               model.guard_bottom,
+               model.guard_zero_budget_bottom,
+               model.guard_hold_updates
+               ));
     end
   endtask
 
@@ -85,13 +92,19 @@ class ind_guard_zero extends ind_pi_base;
         forced_zero_core_cycles += zeros;
       end
       @(negedge env.vif.clk);
-      g.en = 1'b0;
+      g.en  = 1'b0;
       g.cap = '1;
       env.wait_cycles($urandom_range(20, 400));
       forced_rounds++;
       if (k % 4 == 3)
-        progress($sformatf("forced round %0d: ramp interval %0d, %0d cores at cap 0 for %0d cycles, %0d ramp errors so far",
-                           k + 1, ri, zeros, hold, ramp.errors));
+        progress($sformatf(
+                 "forced round %0d: ramp interval %0d, %0d cores at cap 0 for %0d cycles, %0d ramp errors so far",
+                 k + 1,
+                 ri,
+                 zeros,
+                 hold,
+                 ramp.errors
+                 ));
     end
   endtask
 
@@ -141,19 +154,32 @@ class ind_guard_zero extends ind_pi_base;
     natural_phase(3, 1'b0);
     env.flush();
 
-    progress($sformatf("PI model: %0d cycles, %0d updates, %0d guard windows, %0d steps at the floor (%0d with budget 0), %0d updates held by a guarded core with a positive error",
-                       model.cycles, model.updates, model.windows, model.guard_bottom, model.guard_zero_budget_bottom,
-                       model.guard_hold_updates));
-    progress($sformatf("ramp model: %0d cycles of 32 pins, %0d core-cycles with a guard cap of 0 at the ramp limiter, %0d forced rounds",
-                       ramp.cycles, ramp.zero_cap, forced_rounds));
+    progress($sformatf(
+             "PI model: %0d cycles, %0d updates, %0d guard windows, %0d steps at the floor (%0d with budget 0), %0d updates held by a guarded core with a positive error",
+             model.cycles,
+             model.updates,
+             model.windows,
+             model.guard_bottom,
+             model.guard_zero_budget_bottom,
+             model.guard_hold_updates
+             ));
+    progress($sformatf(
+             "ramp model: %0d cycles of 32 pins, %0d core-cycles with a guard cap of 0 at the ramp limiter, %0d forced rounds",
+             ramp.cycles,
+             ramp.zero_cap,
+             forced_rounds
+             ));
     check(model.guard_zero_budget_bottom >= 100, $sformatf(
           "budget 0 at the floor reached %0d times", model.guard_zero_budget_bottom));
     check(model.guard_hold_updates >= 1, "no update held by a guarded core with a positive error");
     check(ramp.zero_cap >= 5000 && forced_rounds == 24, $sformatf(
           "only %0d core-cycles with a cap of 0 at the ramp limiter", ramp.zero_cap));
-    check(model.updates >= 10 && model.stimulus_errors == 0 && model.ambiguous_holds == 0,
-          $sformatf("%0d updates, %0d stimulus errors, %0d ambiguous holds", model.updates, model.stimulus_errors,
-                    model.ambiguous_holds));
+    check(model.updates >= 10 && model.stimulus_errors == 0 && model.ambiguous_holds == 0, $sformatf(
+          "%0d updates, %0d stimulus errors, %0d ambiguous holds",
+          model.updates,
+          model.stimulus_errors,
+          model.ambiguous_holds
+          ));
     pwr_summary();
   endtask
 endclass

@@ -7,33 +7,33 @@
 
 // Allocator and PI signals of one cycle, with the forced inputs of that cycle
 typedef struct {
-  bit                         valid;
-  bit                         rst_n;
-  tick_t                      tick;
-  tick_t                      pi_tick;
-  bit                         tick_forced;
-  bit                         guard_forced;
-  disp_t                      guard_force_cap[MaxCores];
-  glob_regs_t                 glob;
-  part_idx_t                  core_map[MaxCores];
-  bit                         alloc_busy;
-  bit                         alloc_done;
-  pwr_t                       part_budget[MaxParts];
-  pwr_core_t                  core_budget[MaxCores];
-  bit                         socket_oversub;
-  logic      [MaxDomains-1:0] dom_oversub;
-  bit                         map_error;
-  bit                         pi_busy;
-  bit                         ratio_valid;
-  ratio_t                     dom_ratio[MaxDomains];
-  ratio_t                     part_ratio[MaxParts];
-  disp_t                      guard_cap[MaxCores];
-  pwr_core_t                  pi_core_budget[MaxCores];
-  pwr_t                       part_avg[MaxParts];
-  pwr_t                       pi_part_avg[MaxParts];
-  pwr_core_t                  core_est[MaxCores];
-  logic      [MaxDomains-1:0] dom_held;
-  logic      [MaxDomains-1:0] peak_thr;
+  bit                    valid;
+  bit                    rst_n;
+  tick_t                 tick;
+  tick_t                 pi_tick;
+  bit                    tick_forced;
+  bit                    guard_forced;
+  disp_t                 guard_force_cap[MaxCores];
+  glob_regs_t            glob;
+  part_idx_t             core_map[MaxCores];
+  bit                    alloc_busy;
+  bit                    alloc_done;
+  pwr_t                  part_budget[MaxParts];
+  pwr_core_t             core_budget[MaxCores];
+  bit                    socket_oversub;
+  logic [MaxDomains-1:0] dom_oversub;
+  bit                    map_error;
+  bit                    pi_busy;
+  bit                    ratio_valid;
+  ratio_t                dom_ratio[MaxDomains];
+  ratio_t                part_ratio[MaxParts];
+  disp_t                 guard_cap[MaxCores];
+  pwr_core_t             pi_core_budget[MaxCores];
+  pwr_t                  part_avg[MaxParts];
+  pwr_t                  pi_part_avg[MaxParts];
+  pwr_core_t             core_est[MaxCores];
+  logic [MaxDomains-1:0] dom_held;
+  logic [MaxDomains-1:0] peak_thr;
 } ind_pi_rec_t;
 
 // Records the power-path probe and the force interfaces at every rising edge
@@ -105,7 +105,7 @@ class ind_forced_capture extends ind_capture;
   endfunction
 
   virtual function ind_probe_t take(longint unsigned cycle);
-    ind_probe_t r = super.take(cycle);
+    ind_probe_t  r = super.take(cycle);
     ind_pi_rec_t f = pi_cap.take(cycle);
     if (r.valid && f.valid && f.guard_forced) foreach (r.guard_cap[c]) r.guard_cap[c] = f.guard_force_cap[c];
     return r;
@@ -211,12 +211,12 @@ class ind_pi_model extends kpc_ref_model;
     guard_margin = 16'h400;
     loops.reset();
     foreach (cur_dom[d]) begin
-      cur_dom[d] = KpcDefaultCfg.BootRatio;
+      cur_dom[d]  = KpcDefaultCfg.BootRatio;
       pend_dom[d] = KpcDefaultCfg.BootRatio;
       prev_dom[d] = KpcDefaultCfg.BootRatio;
     end
     foreach (cur_part[q]) begin
-      cur_part[q] = KpcDefaultCfg.BootRatio;
+      cur_part[q]  = KpcDefaultCfg.BootRatio;
       pend_part[q] = KpcDefaultCfg.BootRatio;
       prev_part[q] = KpcDefaultCfg.BootRatio;
     end
@@ -294,7 +294,7 @@ class ind_pi_model extends kpc_ref_model;
     if (!r.valid) return;
     if (!r.rst_n) begin
       seen_reset = 1'b1;
-      in_reset = 1'b1;
+      in_reset   = 1'b1;
       reset_state();
       return;
     end
@@ -305,12 +305,26 @@ class ind_pi_model extends kpc_ref_model;
 
     // Register view of the units
     check(r.glob.cap_en == ctrl_cap_en && r.glob.guard_en == ctrl_guard_en, $sformatf(
-          "cycle %0d: CAP_EN %0d GUARD_EN %0d at the units, CTRL written %0d %0d", t, r.glob.cap_en, r.glob.guard_en,
-          ctrl_cap_en, ctrl_guard_en));
-    check(r.glob.floor_ratio == ratio_t'(floor_ratio) && r.glob.ceil_ratio == ratio_t'(ceil_ratio) &&
-          r.glob.guard_margin == pwr_core_t'(guard_margin), $sformatf(
-          "cycle %0d: ratio limits %0d/%0d and guard margin %0d at the units, written %0d/%0d and %0d", t,
-          r.glob.floor_ratio, r.glob.ceil_ratio, r.glob.guard_margin, floor_ratio, ceil_ratio, guard_margin));
+          "cycle %0d: CAP_EN %0d GUARD_EN %0d at the units, CTRL written %0d %0d",
+          t,
+          r.glob.cap_en,
+          r.glob.guard_en,
+          ctrl_cap_en,
+          ctrl_guard_en
+          ));
+    check(
+        r.glob.floor_ratio == ratio_t'(floor_ratio) && r.glob.ceil_ratio == ratio_t'(ceil_ratio) &&
+          r.glob.guard_margin == pwr_core_t'(guard_margin),
+        $sformatf(
+        "cycle %0d: ratio limits %0d/%0d and guard margin %0d at the units, written %0d/%0d and %0d",
+        t,
+        r.glob.floor_ratio,
+        r.glob.ceil_ratio,
+        r.glob.guard_margin,
+        floor_ratio,
+        ceil_ratio,
+        guard_margin
+        ));
     if (r.tick_forced) begin
       forced_tick_cycles++;
       if (r.tick.window || r.tick.period || r.tick.bucket) begin
@@ -322,17 +336,18 @@ class ind_pi_model extends kpc_ref_model;
 
     // Publish and busy of this cycle
     if (publish_at == t) begin
-      prev_dom = cur_dom;
+      prev_dom  = cur_dom;
       prev_part = cur_part;
-      cur_dom = pend_dom;
-      cur_part = pend_part;
+      cur_dom   = pend_dom;
+      cur_part  = pend_part;
       if (job_ambiguous) take_reading(t, r);
     end
-    if (r.pi_busy != busy_at(t)) fail(t, $sformatf("PI busy_o %0d, expected %0d (busy from %0d to %0d)", r.pi_busy,
-                                                    busy_at(t), busy_from, busy_to));
+    if (r.pi_busy != busy_at(t))
+      fail(t, $sformatf("PI busy_o %0d, expected %0d (busy from %0d to %0d)", r.pi_busy, busy_at(t), busy_from, busy_to
+           ));
     if (r.ratio_valid != (publish_at == t))
-      fail(t, $sformatf("ratio_valid_o %0d, expected %0d (publish due in cycle %0d)", r.ratio_valid,
-                        publish_at == t, publish_at));
+      fail(t, $sformatf(
+           "ratio_valid_o %0d, expected %0d (publish due in cycle %0d)", r.ratio_valid, publish_at == t, publish_at));
     ratio_checks++;
     foreach (cur_dom[d])
     if (r.dom_ratio[d] != ratio_t'(cur_dom[d]))
@@ -354,12 +369,12 @@ class ind_pi_model extends kpc_ref_model;
     // The PI sees the budgets the allocator publishes and the estimator's averages
     foreach (r.core_budget[c])
     if (r.pi_core_budget[c] != r.core_budget[c])
-      fail(t, $sformatf("core %0d budget %0d at the PI, %0d at the allocator", c, r.pi_core_budget[c],
-                        r.core_budget[c]));
+      fail(t, $sformatf("core %0d budget %0d at the PI, %0d at the allocator", c, r.pi_core_budget[c], r.core_budget[c]
+           ));
     foreach (r.part_avg[q])
     if (r.pi_part_avg[q] != r.part_avg[q])
-      fail(t, $sformatf("partition %0d average %0d at the PI, %0d at the estimator", q, r.pi_part_avg[q],
-                        r.part_avg[q]));
+      fail(t, $sformatf("partition %0d average %0d at the PI, %0d at the estimator", q, r.pi_part_avg[q], r.part_avg[q]
+           ));
 
     alloc_cycle(t, r);
     guard_cycle(t, r);
@@ -394,12 +409,12 @@ class ind_pi_model extends kpc_ref_model;
           ignored_strobes++;
         end else start_ceiling(t);
       end else cap_on_strobes++;
-      snap_dom = sticky_dom;
+      snap_dom  = sticky_dom;
       snap_core = sticky_core;
       foreach (sticky_dom[d]) sticky_dom[d] = 1'b0;
       foreach (sticky_core[c]) sticky_core[c] = 1'b0;
       if (!ignored && !started) begin
-        snap_dom_alt = sticky_dom_alt;
+        snap_dom_alt  = sticky_dom_alt;
         snap_core_alt = sticky_core_alt;
         foreach (sticky_dom_alt[d]) sticky_dom_alt[d] = 1'b0;
         foreach (sticky_core_alt[c]) sticky_core_alt[c] = 1'b0;
@@ -438,8 +453,7 @@ class ind_pi_model extends kpc_ref_model;
       idle_cycles++;
       if (!r.glob.cap_en) off_idle_cycles++;
       if (r.alloc_busy || r.alloc_done)
-        fail(t, $sformatf("allocator busy_o %0d done_o %0d with no allocation started", r.alloc_busy,
-                          r.alloc_done));
+        fail(t, $sformatf("allocator busy_o %0d done_o %0d with no allocation started", r.alloc_busy, r.alloc_done));
       if (!same) fail(t, "allocator outputs changed with no allocation running");
     end
     if (r.tick.period) begin
@@ -535,7 +549,8 @@ class ind_pi_model extends kpc_ref_model;
       if (t == job_start + 1) begin
         foreach (pend_dom[d]) pend_dom[d] = r.glob.ceil_ratio;
         foreach (pend_part[q]) pend_part[q] = r.glob.ceil_ratio;
-        foreach (loops.integ[q]) if (loops.integ[q] != 0) begin
+        foreach (loops.integ[q])
+        if (loops.integ[q] != 0) begin
           integrators_cleared++;
           break;
         end
@@ -559,8 +574,8 @@ class ind_pi_model extends kpc_ref_model;
       fail(t, $sformatf("core %0d budget changed to %0d during the PI update of %0d", c, r.core_budget[c], job_start));
     foreach (job_avg[q])
     if (r.part_avg[q] != pwr_t'(job_avg[q]))
-      fail(t, $sformatf("partition %0d average changed to %0d during the PI update of %0d", q, r.part_avg[q],
-                        job_start));
+      fail(t, $sformatf("partition %0d average changed to %0d during the PI update of %0d", q, r.part_avg[q], job_start
+           ));
     if (t == job_start + 1) begin
       foreach (job_map[c]) job_map[c] = r.core_map[c];
       job_glob = r.glob;
@@ -606,7 +621,8 @@ class ind_pi_model extends kpc_ref_model;
       if (job_hold_core[q] && loops.error[q] > 0 && q < job_glob.parts_in_use) guard_hold_updates++;
       foreach (pend_dom[d]) pend_dom[d] = loops.dom_ratio[d];
       foreach (pend_part[q]) pend_part[q] = loops.part_ratio[q];
-      foreach (pend_part[q]) if (loops_old.part_ratio[q] != loops.part_ratio[q]) begin
+      foreach (pend_part[q])
+      if (loops_old.part_ratio[q] != loops.part_ratio[q]) begin
         decisive_updates++;
         break;
       end
@@ -643,7 +659,7 @@ class ind_pi_model extends kpc_ref_model;
     if (main_ok && !alt_ok) reading_snapshot++;
     else if (alt_ok && !main_ok) begin
       reading_no_snapshot++;
-      cur_dom = pend_dom_alt;
+      cur_dom  = pend_dom_alt;
       cur_part = pend_part_alt;
       copy_loops(loops_alt, loops);
     end
@@ -680,37 +696,37 @@ class ind_pi_model extends kpc_ref_model;
       h = hist[at];
       if (rd.addr >= CoreBudgetBase && rd.addr < CoreBudgetBase + 16'h80) begin
         int unsigned c = (rd.addr - CoreBudgetBase) / 4;
-        want = 32'(h.core_budget[c]);
+        want  = 32'(h.core_budget[c]);
         other = 32'(old_core[c]);
-        what = $sformatf("CORE_BUDGET %0d", c);
+        what  = $sformatf("CORE_BUDGET %0d", c);
       end else if (rd.addr >= DomBase && rd.addr < DomBase + 8 * DomStride) begin
         int unsigned d = (rd.addr - DomBase) / DomStride;
-        want = 32'(h.dom[d]);
+        want  = 32'(h.dom[d]);
         other = 32'(prev_dom[d]);
-        what = $sformatf("REQ_RATIO %0d", d);
+        what  = $sformatf("REQ_RATIO %0d", d);
       end else begin
         int unsigned q = (rd.addr - PartBase) / PartStride;
         if ((rd.addr - PartBase) % PartStride == PartBudget) begin
-          want = 32'(h.part_budget[q]);
+          want  = 32'(h.part_budget[q]);
           other = want;
-          what = $sformatf("partition %0d BUDGET", q);
+          what  = $sformatf("partition %0d BUDGET", q);
         end else begin
-          want = 32'(h.part[q]);
+          want  = 32'(h.part[q]);
           other = 32'(prev_part[q]);
-          what = $sformatf("partition %0d RATIO", q);
+          what  = $sformatf("partition %0d RATIO", q);
         end
       end
       reads_checked++;
       if (want != other) reads_decisive++;
-      check(rd.data == want, $sformatf("%s read with AR in cycle %0d returned %0d, expected %0d", what, rd.hs_cycle,
-                                       rd.data, want));
+      check(rd.data == want, $sformatf(
+            "%s read with AR in cycle %0d returned %0d, expected %0d", what, rd.hs_cycle, rd.data, want));
     end
   endfunction
 
   virtual function void report();
-    $display("%s: %0d checks, %0d errors, %0d cycles, %0d PI updates, %0d ceiling publishes, %0d ignored strobes, %0d ignored done pulses",
-             name, checks + cap_checks + ratio_checks, errors, cycles, updates, ceilings, ignored_strobes,
-             ignored_dones);
+    $display(
+        "%s: %0d checks, %0d errors, %0d cycles, %0d PI updates, %0d ceiling publishes, %0d ignored strobes, %0d ignored done pulses",
+        name, checks + cap_checks + ratio_checks, errors, cycles, updates, ceilings, ignored_strobes, ignored_dones);
   endfunction
 endclass
 
@@ -737,7 +753,7 @@ class ind_pi_base extends pwr_review_base;
   function new(kpc_env env, string name);
     super.new(env, name);
     pi_cap = new(env);
-    model = new(pi_cap);
+    model  = new(pi_cap);
     env.add_ref_model(model);
   endfunction
 
@@ -747,8 +763,11 @@ class ind_pi_base extends pwr_review_base;
       pi_cap.run();
     join_none
     if (kpc_ind_force_pkg::guard_binds != 1 || kpc_ind_force_pkg::tick_binds != 1)
-      error($sformatf("force modules bound %0d and %0d times, expected once each", kpc_ind_force_pkg::guard_binds,
-                      kpc_ind_force_pkg::tick_binds));
+      error($sformatf(
+            "force modules bound %0d and %0d times, expected once each",
+            kpc_ind_force_pkg::guard_binds,
+            kpc_ind_force_pkg::tick_binds
+            ));
     pwr_start();
   endtask
 
@@ -767,10 +786,10 @@ class ind_pi_base extends pwr_review_base;
       b.addr = aw_held.addr;
       b.data = w_held.data;
       b.user = aw_held.user;
-      b.hs = t;
+      b.hs   = t;
       bus_writes.push_back(b);
       aw_seen = 1'b0;
-      w_seen = 1'b0;
+      w_seen  = 1'b0;
     end
     while (bus_writes.size() > 0 && bus_writes[0].hs + 2 <= t) begin
       bus_write_t b = bus_writes.pop_front();
@@ -834,7 +853,7 @@ class ind_pi_base extends pwr_review_base;
     f.en = 1'b1;
     @(posedge env.vif.clk);
     @(negedge env.vif.clk);
-    f.en = 1'b0;
+    f.en   = 1'b0;
     f.tick = '0;
   endtask
 
