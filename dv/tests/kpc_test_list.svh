@@ -90,3 +90,9 @@
 `KPC_TEST(ind_reset_strobe)
 `KPC_TEST(ind_idle_zero)
 `endif
+// Independent checks of the budget guard floor, capping off and the allocation-to-PI hand-over
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_guard_zero)
+`KPC_TEST(ind_cap_off)
+`KPC_TEST(ind_alloc_pi_busy)
+`endif
