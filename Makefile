@@ -25,7 +25,7 @@ VERILATOR_SIM_FLAGS += -F $(COV_F)
 endif
 export COVERAGE
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr gate gate-smoke gate-throttle formal mutants test test-header test-unit test-ref test-top test-models tb tb-plain coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-full gate gate-smoke gate-throttle formal mutants test test-header test-unit test-ref test-top test-models tb tb-plain coverage coverage-report clean
 
 all: lint test elab
 
@@ -123,6 +123,10 @@ PNR_JOBS  ?= 4
 
 pnr:
 	NUM_CORES=$(PNR_CORES) KPC_PNR_JOBS=$(PNR_JOBS) bash syn/pnr.sh $(BUILD)/pnr
+
+## pnr-full: the sustained-limit unit at full size, its ring on the RAM macro
+pnr-full:
+	NUM_CORES=$(PNR_CORES) bash syn/pnr_full.sh $(BUILD)/pnr_full kpc_cur_lim_sust
 
 ## gate, gate-smoke, gate-throttle: the synthesized netlist of the reduced top in Icarus
 GATE_SYNTH   := $(BUILD)/gate_synth
