@@ -248,9 +248,11 @@ runs. In cycle ``t + 1`` the unit sets every integrator and output to 0 and
 reads ``ceil_ratio``. In cycle ``t + 2`` ``ratio_valid_o`` is high with that
 ceiling on every ``dom_ratio_o`` and ``part_ratio_o``. ``busy_o`` is high in
 both cycles. The publish repeats at every period strobe while ``cap_en`` stays
-low. A strobe with ``cap_en`` low while an update is still running is
-ignored, and an ``alloc_done_i`` in the same cycle as such a strobe starts a
-normal update instead of the publish.
+low. A strobe with ``cap_en`` low while an update is still running starts
+no publish, and an ``alloc_done_i`` in the same cycle as such a strobe starts
+a normal update instead of the publish. The strobe still copies the hold
+flags into the snapshot and clears them, as every strobe does (see Hold
+flags).
 
 Budget guard
 ------------
