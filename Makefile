@@ -84,9 +84,14 @@ $(TB_BIN): $(TB_DEPS) $(COV_F) dv/coverage/tb_off.vlt
 ## tb-plain: the top-level testbench without coverage, for the mutant builds
 tb-plain: $(PLAIN_BIN)
 
+# Fix the number of C++ files whatever JOBS is, so that a mutant build finds
+# the unchanged testbench classes in ccache
+PLAIN_GROUPS ?= 2
+
 $(PLAIN_BIN): $(TB_DEPS)
 	@mkdir -p $(PLAIN_OBJ)
-	verilator -f dv/scripts/verilator_sim.f -j $(JOBS) $(VERILATOR_TB_FLAGS) -Mdir $(PLAIN_OBJ) -o Vkpc_tb
+	verilator -f dv/scripts/verilator_sim.f -j $(JOBS) --output-groups $(PLAIN_GROUPS) $(VERILATOR_TB_FLAGS) \
+		-Mdir $(PLAIN_OBJ) -o Vkpc_tb
 
 test-top: $(TB_BIN)
 	bash dv/scripts/run_top_tests.sh $(TB_BIN) dv/tests/top_tests.txt $(BUILD)/top

@@ -8,19 +8,30 @@ out=$2
 seeds=$3
 shift 3
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+root=$(cd "$(dirname "$0")/../.." && pwd)
 # shellcheck source=dv/scripts/runner_lib.sh
-source "$(dirname "$0")/runner_lib.sh"
+source "$root/dv/scripts/runner_lib.sh"
+
+# Name the sources relative to the tree, so that the generated C++ does not
+# depend on where the tree is and ccache can share objects between the
+# mutant copies
+args=()
+for arg in "$@"; do
+  arg=${arg/#"$root"\//}
+  args+=("${arg/#+incdir+"$root"\//+incdir+}")
+done
 
 # Add line, branch and user coverage unless COVERAGE=0
 cov_flags=()
 if [ "${COVERAGE:-1}" != 0 ]; then
-  cov_flags=(-F "$(dirname "$0")/verilator_cov.f")
+  cov_flags=(-F dv/scripts/verilator_cov.f)
 fi
 
 echo "build: tb_$name in $out"
-verilator -f "$(dirname "$0")/verilator_sim.f" "${cov_flags[@]}" -j "${UNIT_BUILD_JOBS:-$(nproc)}" \
+(cd "$root" && verilator -f dv/scripts/verilator_sim.f "${cov_flags[@]}" -j "${UNIT_BUILD_JOBS:-$(nproc)}" \
   -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
-  "$@" > "$out/build.log" 2>&1 ||
+  "${args[@]}") > "$out/build.log" 2>&1 ||
   {
     tail -n 30 "$out/build.log"
     echo "TEST FAILED"
