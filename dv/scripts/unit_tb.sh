@@ -22,15 +22,26 @@ for arg in "$@"; do
   args+=("${arg/#+incdir+"$root"\//+incdir+}")
 done
 
+# Testbenches built with their loops rolled
+rolled="cur_lim dvfs_seq pi pwr_est therm"
+
 # Add line, branch and user coverage unless COVERAGE=0
 cov_flags=()
 if [ "${COVERAGE:-1}" != 0 ]; then
   cov_flags=(-F dv/scripts/verilator_cov.f)
 fi
 
+# Keep the loops of the listed testbenches rolled. Unrolled, their checking
+# loops grow into megabytes of C++ that take minutes to compile, and their
+# coverage data and verdicts were found the same either way.
+roll_flags=()
+if [[ " ${UNIT_ROLLED-$rolled} " == *" $name "* ]]; then
+  roll_flags=(--unroll-stmts 200)
+fi
+
 echo "build: tb_$name in $out"
-(cd "$root" && verilator -f dv/scripts/verilator_sim.f "${cov_flags[@]}" -j "${UNIT_BUILD_JOBS:-$(nproc)}" \
-  -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
+(cd "$root" && verilator -f dv/scripts/verilator_sim.f "${cov_flags[@]}" "${roll_flags[@]}" \
+  -j "${UNIT_BUILD_JOBS:-$(nproc)}" -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
   "${args[@]}") > "$out/build.log" 2>&1 ||
   {
     tail -n 30 "$out/build.log"
