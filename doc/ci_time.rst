@@ -1,0 +1,183 @@
+CI run time
+===========
+
+``bash .ci/run`` runs lint, the tests, elaboration, coverage, the proofs and
+the mutants, one stage after the other, and prints the wall time and CPU
+time of each stage. Each stage runs its own jobs in parallel, as many as the
+machine has cores. The run must finish in under 30 minutes on an idle 8-core
+machine and in under 60 minutes on 2 cores, so the CPU time of the whole run
+must stay well under 7,200 s. This page says where that time goes, what was
+done to cut it, and how each figure was measured.
+
+Where the time goes
+-------------------
+
+Most of the time is spent compiling the C++ that Verilator writes, not in
+simulation. The top-level testbench is about 21 MB of C++. The design is
+about two thirds of it but compiles in a third of the time, and the test
+classes take the rest. Verilator joins the files into as many groups as the
+build has jobs (``--output-groups``), and a group compiles much faster than
+its files one by one, because every file reads the same large header. The
+plain testbench takes 169 CPU-seconds in 2 groups and 447 in 259 files.
+
+Every generated file includes the design's root header, so a change that
+removes or adds a variable of the design recompiles every file. Of the
+top-level mutant rows, M05, M06, M09, M25 and M30 do that. The others change
+only the file that holds the mutated logic.
+
+Most unit testbenches spend more time in the compiler than in their runs.
+Verilator unrolls every loop of up to 30,000 statements, and the checking
+loops of the benches, which compare every output with the model and format a
+message for each, grow into megabytes of C++ that way. The thermal bench is
+9.4 MB of C++ for a few hundred lines of design, and its runs take under a
+second.
+
+What was changed
+----------------
+
+The plain testbench used by the mutant builds is always split into 2 groups
+(``PLAIN_GROUPS`` in the Makefile). It was split by ``JOBS`` before, so the
+base build of the mutant run (8 jobs on an 8-core machine) and the row builds
+(2 jobs each) produced different files, and ccache never found the test
+classes of a row. Now a row whose mutation leaves the root header alone
+compiles only the group that holds the design and takes the test classes
+from ccache.
+
+``dv/scripts/unit_tb.sh`` runs Verilator from the top of the tree and names
+the sources relative to it. The unit testbenches named their sources by
+absolute path, which Verilator writes into the C++ for its messages, so no
+object of one mutant copy could be used for another. Unit coverage data now
+name the RTL files relative to the tree, as the top-level data already did,
+and the coverage report reads both forms.
+
+The same script builds the current-limit, sequencer, PI, estimator and
+thermal unit testbenches with ``--unroll-stmts 200``, which leaves the large
+checking loops rolled. For each of these benches the coverage data of every
+seed were compared with those of the unrolled build and found the same,
+counts included, and the report of ``dv/scripts/coverage_report.py`` over
+all unit and top-level data came out the same line for line. The allocator,
+droop path and droop response benches gave
+different counts and stay unrolled. The top-level testbench stays unrolled
+as well: with rolled loops its runs took 20 to 60 % longer, and
+``ind_seq_rules`` seed 1 failed, because the random initial values came out
+in a different order.
+
+Mutant rows M05, M06 and M07 now try a unit testbench first (the droop path
+bench for the first two, the estimator bench for M07), which kills each of
+them. Their top-level test stays in the table after it. The estimator bench
+does not kill M09, so that row keeps only its top-level test.
+
+These were tried and not kept:
+
+* Hierarchical Verilation (``--hierarchical`` with a ``hier_block`` for each
+  unit) stops with an internal error in Verilator 5.052 on the struct-valued
+  ``Cfg`` parameter of the units.
+* ``-O0`` halves the compile time of the plain top-level testbench (85
+  against 169 CPU-seconds) but makes its runs 7 times slower (``slow_telem``
+  28.6 against 4.0 CPU-seconds), which costs more than it saves on a row.
+* The one-domain sequencer proof on ``abc pdr`` did not finish in 400 s
+  (392 CPU-seconds), against 275 CPU-seconds with k-induction on bitwuzla.
+  No proof task changed.
+
+Measured times
+--------------
+
+The figures were measured on the 8-core build machine while layout jobs
+shared it, at a load of 7 to 15, so they overstate the time on an idle
+machine by up to about a third. Each pair of figures was measured at a
+similar load. Builds ran with 2 compiler jobs unless the command says
+otherwise.
+
+The largest pieces of the test stage:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - Piece
+     - CPU before (s)
+     - CPU after (s)
+     - Command
+   * - Top-level runs, all 88
+     - 985
+     - 985
+     - ``TEST_JOBS=2 bash dv/scripts/run_top_tests.sh build/tb/Vkpc_tb dv/tests/top_tests.txt build/top``
+   * - Of these, ``pwr_loop_settle_up``, ``pwr_loop_settle``,
+       ``pwr_alloc_latency``, ``pwr_pi_scipy``, ``pwr_alloc_return``
+     - 98, 94, 43, 41, 33
+     - the same
+     - as above, from the ``.result`` files
+   * - Top-level testbench with coverage, cold
+     - 349
+     - 349
+     - ``make tb COVERAGE=1 JOBS=2``
+   * - Unit testbenches, all 8 with coverage
+     - 1,079
+     - 719
+     - ``UNIT_JOBS=2 bash dv/scripts/run_unit_tests.sh build/unit``
+       (4 compiler jobs each)
+   * - Of these, ``therm``, ``pwr_est``, ``cur_lim``, ``pi``
+     - 267, 143, 136, 40
+     - 55, 35, 88, 24
+     - as above
+   * - Of these, ``alloc``, ``droop_resp``, ``droop_path``, ``dvfs_seq``
+       (not changed)
+     - 208, 122, 110, 54
+     - 213, 138, 115, 52
+     - as above
+
+The mutant run, measured with ``MUTANTS="<rows>" MUTANT_JOBS=2 taskset -c
+6,7 bash dv/mutants/run.sh <dir>``, so on 2 cores. The CPU time of a row
+includes its build, its runs and its equivalence proof. On 2 cores the old
+runner already found the test classes of a top-level row in ccache, because
+its base build also ran with 2 jobs. On 8 cores it did not, and a top-level
+row cost a whole build (169 CPU-seconds) plus its run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - Piece
+     - CPU before (s)
+     - CPU after (s)
+     - Note
+   * - Base build of the plain testbench
+     - 159
+     - 145
+     - once per run
+   * - Top-level row, root header unchanged (M29)
+     - 46
+     - 47
+     - 169 before on 8 cores
+   * - Top-level row, root header changed (M25)
+     - 170
+     - 140
+     - a whole build
+   * - M05 (ramp limiter)
+     - 170
+     - 14
+     - droop path bench before the top-level test
+   * - M07 (estimator)
+     - 48
+     - 4.5
+     - estimator bench before the model test
+   * - Thermal rows M13, M14
+     - 225 each
+     - 9, 36
+     - rolled loops, objects shared between copies
+   * - Estimator row M08, PI rows M19 to M21
+     - about 140, 40
+     - 4, 5 to 6
+     - as above
+   * - Current-limit rows M11, M12, M31
+     - about 110
+     - 61, 64, 71
+     - as above
+   * - Sequencer rows M22 to M24
+     - 34
+     - 31 to 46
+     - the bench builds in under a minute either way
+   * - Base builds and runs of the unit benches
+     - 164 (alloc, dvfs_seq)
+     - 5 to 71 each
+     - once per run, 30 and 46 for ``dvfs_seq``
