@@ -20,7 +20,9 @@ source "$root/dv/scripts/runner_lib.sh"
 # Share the cores between the rows that build at once, two compilers a row at least
 build_jobs=${MUTANT_BUILD_JOBS:-$(((cpus + jobs - 1) / jobs))}
 [ "$build_jobs" -ge 2 ] || build_jobs=2
-export UNIT_BUILD_JOBS=$build_jobs COVERAGE=0
+# Roll the loops of every unit testbench: a mutant build writes no coverage,
+# and its catching test is checked to pass on the unchanged tree the same way
+export UNIT_BUILD_JOBS=$build_jobs COVERAGE=0 UNIT_ROLLED=${UNIT_ROLLED:-all}
 export root out limit build_jobs
 
 # Copy the tree a test needs, outside the repository's own build folder

@@ -31,11 +31,13 @@ if [ "${COVERAGE:-1}" != 0 ]; then
   cov_flags=(-F dv/scripts/verilator_cov.f)
 fi
 
-# Keep the loops of the listed testbenches rolled. Unrolled, their checking
-# loops grow into megabytes of C++ that take minutes to compile, and their
-# coverage data and verdicts were found the same either way.
+# Keep the loops of the listed testbenches rolled, or of all with
+# UNIT_ROLLED=all. Unrolled, their checking loops grow into megabytes of C++
+# that take minutes to compile, and the coverage data of the listed ones were
+# found the same either way.
 roll_flags=()
-if [[ " ${UNIT_ROLLED-$rolled} " == *" $name "* ]]; then
+rolled=${UNIT_ROLLED-$rolled}
+if [ "$rolled" = all ] || [[ " $rolled " == *" $name "* ]]; then
   roll_flags=(--unroll-stmts 200)
 fi
 
