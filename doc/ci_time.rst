@@ -62,6 +62,12 @@ as well: with rolled loops its runs took 20 to 60 % longer, and
 ``ind_seq_rules`` seed 1 failed, because the random initial values came out
 in a different order.
 
+The mutant run builds every unit testbench with rolled loops
+(``UNIT_ROLLED=all``), the allocator and droop benches included. Its builds
+write no coverage, and each catching test is run on the unchanged tree first,
+so the verdicts are checked for the build that is used. Every row was run
+again after this change and came out as before.
+
 Mutant rows M05, M06 and M07 now try a unit testbench first (the droop path
 bench for the first two, the estimator bench for M07), which kills each of
 them. Their top-level test stays in the table after it. The estimator bench
@@ -126,12 +132,14 @@ The largest pieces of the test stage:
      - 213, 138, 115, 52
      - as above
 
-The mutant run, measured with ``MUTANTS="<rows>" MUTANT_JOBS=2 taskset -c
-6,7 bash dv/mutants/run.sh <dir>``, so on 2 cores. The CPU time of a row
-includes its build, its runs and its equivalence proof. On 2 cores the old
-runner already found the test classes of a top-level row in ccache, because
-its base build also ran with 2 jobs. On 8 cores it did not, and a top-level
-row cost a whole build (169 CPU-seconds) plus its run.
+
+The mutant run was measured with ``MUTANTS="<rows>" MUTANT_JOBS=2 taskset -c
+6,7 bash dv/mutants/run.sh <dir>``, so on 2 cores, in five runs that
+together cover all 30 rows. The CPU time of a row includes its build, its
+runs and its equivalence proof. On 2 cores the old runner already found the
+test classes of a top-level row in ccache, because its base build also ran
+with 2 jobs. On 8 cores it did not, and every top-level row cost a whole
+build of 169 CPU-seconds plus its run.
 
 .. list-table::
    :header-rows: 1
@@ -143,41 +151,52 @@ row cost a whole build (169 CPU-seconds) plus its run.
      - Note
    * - Base build of the plain testbench
      - 159
-     - 145
+     - 145 to 206
+     - once per run, the spread is the load
+   * - Base runs of the unit testbenches
+     - 124 (alloc), 40 (dvfs_seq)
+     - 95 (alloc), 30 to 46 (dvfs_seq), 360 for all 8
      - once per run
-   * - Top-level row, root header unchanged (M29)
-     - 46
-     - 47
-     - 169 before on 8 cores
-   * - Top-level row, root header changed (M25)
-     - 170
-     - 140
+   * - Top-level rows that keep the root header: M26 to M29
+     - 46 (M29)
+     - 44 to 58
+     - 169 each before on 8 cores
+   * - Top-level rows that change it: M09, M25, M30
+     - 169 and more
+     - 140 to 156
      - a whole build
-   * - M05 (ramp limiter)
-     - 170
-     - 14
-     - droop path bench before the top-level test
-   * - M07 (estimator)
-     - 48
-     - 4.5
-     - estimator bench before the model test
+   * - M05, M06 (ramp limiter), M07 (estimator)
+     - 169 and more, 48
+     - 15, 50, 4.5
+     - a unit testbench before the top-level test
+   * - Droop rows M01 to M04
+     - 35 to 142
+     - 14 to 121
+     - M03 includes its eqy proof, before: shared objects, loops unrolled
+   * - Allocator rows M15 to M18
+     - 79 (M17)
+     - 25 to 90
+     - M15 includes its SymbiYosys proof
    * - Thermal rows M13, M14
      - 225 each
      - 9, 36
-     - rolled loops, objects shared between copies
-   * - Estimator row M08, PI rows M19 to M21
-     - about 140, 40
-     - 4, 5 to 6
-     - as above
+     - before: a plain build of the bench alone, 224.5
+   * - Estimator, PI and sequencer rows M08, M19 to M24
+     - 34 (M22)
+     - 4 to 46
+     - the other rows were not measured before
    * - Current-limit rows M11, M12, M31
-     - about 110
-     - 61, 64, 71
-     - as above
-   * - Sequencer rows M22 to M24
-     - 34
-     - 31 to 46
-     - the bench builds in under a minute either way
-   * - Base builds and runs of the unit benches
-     - 164 (alloc, dvfs_seq)
-     - 5 to 71 each
-     - once per run, 30 and 46 for ``dvfs_seq``
+     - not measured
+     - 61 to 71
+     - the bench itself builds in about a minute
+   * - All 30 rows
+     - not measured alone
+     - 1,492
+     - 5,836 for the whole stage before
+
+Summed up, the mutant stage now takes about 2,100 CPU-seconds (base build,
+base runs and rows) against 5,836 in the last full CI run, the unit tests
+about 360 less than before, and nothing else changed. The last full run took
+9,681 CPU-seconds, so a run should now take about 5,600, about 47 minutes
+on 2 cores with the stage tails and about 20 minutes on 8 cores. No full run
+of ``.ci/run`` was made on this machine, because layout jobs shared it.
