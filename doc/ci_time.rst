@@ -197,6 +197,6 @@ build of 169 CPU-seconds plus its run.
 Summed up, the mutant stage now takes about 2,100 CPU-seconds (base build,
 base runs and rows) against 5,836 in the last full CI run, the unit tests
 about 360 less than before, and nothing else changed. The last full run took
-9,681 CPU-seconds, so a run should now take about 5,600, about 47 minutes
+9,681 CPU-seconds, so a run should now take about 5,600, about 50 minutes
 on 2 cores with the stage tails and about 20 minutes on 8 cores. No full run
 of ``.ci/run`` was made on this machine, because layout jobs shared it.
