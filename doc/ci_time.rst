@@ -14,11 +14,12 @@ Where the time goes
 
 Most of the time is spent compiling the C++ that Verilator writes, not in
 simulation. The top-level testbench is about 21 MB of C++. The design is
-about two thirds of it but compiles in a third of the time, and the test
-classes take the rest. Verilator joins the files into as many groups as the
+about three quarters of it but compiles in about a quarter of the time, and
+the test classes take the rest. Verilator joins the files into as many groups as the
 build has jobs (``--output-groups``), and a group compiles much faster than
 its files one by one, because every file reads the same large header. The
-plain testbench takes 169 CPU-seconds in 2 groups and 447 in 259 files.
+plain testbench takes 169 CPU-seconds in 2 groups and about 450 in 259
+files.
 
 Every generated file includes the design's root header, so a change that
 removes or adds a variable of the design recompiles every file. Of the
