@@ -3,6 +3,7 @@
 `ifndef IND_ALLOC_FIRST_PERIOD_SVH
 `define IND_ALLOC_FIRST_PERIOD_SVH
 `include "pwr_common.svh"
+`include "lim_common.svh"
 
 class ind_alloc_first_period extends pwr_test_base;
   localparam int unsigned Domains = 2;
@@ -17,6 +18,12 @@ class ind_alloc_first_period extends pwr_test_base;
   longint sust_plan[MaxDomains];
   longint bound_lsb[Domains];
   longint unsigned sust_write_cycle = 0;
+
+  // Check code of every domain from BOOT_VCODE and the regulator pins
+  lim_volt_model volt;
+  int unsigned boot_code[MaxDomains];
+  int unsigned u[MaxDomains];
+  longint unsigned rst_release = 0;
   longint unsigned sust_checks = 0;
   int unsigned sust_errors = 0;
 
@@ -31,24 +38,53 @@ class ind_alloc_first_period extends pwr_test_base;
 
   function new(kpc_env env);
     super.new(env, "ind_alloc_first_period");
+    volt = new();
+    foreach (boot_code[d]) boot_code[d] = LimBootVcodeReset;
   endfunction
+
+  // First cycle after the block reset, the cycle in which the limit-power pipeline reads domain 0
+  task automatic reset_watch();
+    virtual kpc_pwr_probe_if pr = kpc_ref_pkg::probe;
+    bit low = 1'b0;
+    forever begin
+      @(posedge env.vif.clk);
+      if (pr.rst_n !== 1'b1) low = 1'b1;
+      else if (low) begin
+        rst_release = env.vif.cycle;
+        low = 1'b0;
+      end
+    end
+  endtask
 
   // Limit power at a code
   static function longint unsigned limit_pwr(longint unsigned amps, longint unsigned code);
     return (amps * code * 5242) >> 16;
   endfunction
 
-  // Check whether the first cap is out
+  // Check whether the first cap is out: the allowance computed from cycle a is stored at the end of
+  // cycle a + 36, and the cap is shown two cycles after the next read of the domain
   function bit cap_computed(int unsigned d, longint unsigned t);
-    return bucket_seen && t >= first_bucket + 56 + 39 * d;
+    longint unsigned a, t1;
+    if (!bucket_seen) return 1'b0;
+    a  = first_bucket + 5 + 12 + 37 * d;
+    t1 = a + 37;
+    while ((t1 - rst_release) % MaxDomains != d) t1++;
+    return t >= t1 + 2;
   endfunction
 
   // Set the limiter inputs of the allocation
   virtual function void on_cycle(longint unsigned t);
+    // Check code of this cycle, then the acknowledges it takes
+    foreach (u[d]) begin
+      volt.boot[d] = boot_code[d];
+      u[d] = volt.code(d, env.vif.vr_req[d], p.dom_state[d].vcode);
+      volt.take(d, env.vif.vr_req[d], env.vif.vr_rsp[d]);
+    end
+
     // Check the limit power once steady
     if (t > sust_write_cycle + 2 * MaxDomains + 8) begin
       for (int d = 0; d < int'(MaxDomains); d++) begin
-        longint unsigned pl = limit_pwr(sust_reg[d], p.dom_state[d].vcode);
+        longint unsigned pl = limit_pwr(sust_reg[d], u[d]);
         sust_checks++;
         // Report the first mismatches
         if (p.dom_sust_pwr[d] != pwr_t'(pl)) begin
@@ -61,21 +97,22 @@ class ind_alloc_first_period extends pwr_test_base;
                   p.dom_sust_pwr[d],
                   pl,
                   sust_reg[d],
-                  p.dom_state[d].vcode
+                  u[d]
                   ));
           else errors++;
         end
       end
     end
     if (p.tick.bucket && !bucket_seen) begin
+      longint unsigned from = t;
       bucket_seen  = 1'b1;
       first_bucket = t;
-      progress($sformatf("first bucket strobe, caps visible from cycle %0d", t + 56));
+      while (!cap_computed(0, from)) from ++;
+      progress($sformatf("first bucket strobe, first cap of domain 0 visible from cycle %0d", from));
     end
     if (!alloc_running || t != period_cycle + 1) return;
     for (int d = 0; d < int'(MaxDomains); d++) begin
-      longint unsigned v = p.dom_state[d].vcode;
-      longint unsigned pl = limit_pwr(sust_reg[d], v);
+      longint unsigned pl = limit_pwr(sust_reg[d], u[d]);
       cap_done[d] = cap_computed(d, t);
       if (!cap_done[d]) begin
         check(p.dom_cap[d] == pwr_t'(dom_cap_max[d]), $sformatf(
@@ -85,6 +122,9 @@ class ind_alloc_first_period extends pwr_test_base;
       end else begin
         check(longint'(p.dom_cap[d]) <= dom_cap_max[d], $sformatf(
               "cycle %0d: domain %0d cap %0d above CAP_MAX %0d", t, d, p.dom_cap[d], dom_cap_max[d]));
+        check(p.dom_cap[d] <= p.dom_sust_pwr[d], $sformatf(
+              "cycle %0d: domain %0d cap %0d above its sustained limit power %0d", t, d, p.dom_cap[d], p.dom_sust_pwr[d]
+              ));
       end
       // Use the limit power from reset on
       run_in.dom_sust_pwr[d] = pl;
@@ -155,12 +195,33 @@ class ind_alloc_first_period extends pwr_test_base;
       sust_reg[d]  = 16'hFFFF;
       sust_plan[d] = 16'hFFFF;
     end
+    if (kpc_ref_pkg::probe != null) begin
+      fork
+        reset_watch();
+      join_none
+    end
     pwr_start();
     program_weights();
     foreach (env.core[c]) env.core[c].set_activity(1.0);
 
-    // Draw guarantees, caps and limits. The limit power lies above the guarantee in the first domain and
-    // between the cap and the guarantee in the second.
+    // DVFS stays off, so the checks run at BOOT_VCODE, programmed to the code each rail boots at
+    foreach (boot_code[d]) begin
+      int unsigned code = env.vr[d].code_now;
+      sust_write_cycle = 64'hFFFF_FFFF_FFFF_0000;
+      pwr_wr(dom_addr(d, DomBootVcode), code);
+      boot_code[d] = code;
+      sust_write_cycle = env.vif.cycle;
+    end
+    progress($sformatf(
+             "BOOT_VCODE of every domain set to its rail's boot code, %0d in domain %0d and %0d in domain %0d",
+             boot_code[dom_of[0]],
+             dom_of[0],
+             boot_code[dom_of[Domains-1]],
+             dom_of[Domains-1]
+             ));
+
+    // Draw guarantees, caps and limits. The limit power at the boot code lies above the guarantee in the
+    // first domain and between the cap and the guarantee in the second.
     foreach (guar_lsb[k]) begin
       longint want;
       longint unsigned pl;
@@ -168,8 +229,8 @@ class ind_alloc_first_period extends pwr_test_base;
       cap_lsb[k] = guar_lsb[k] - longint'($urandom_range(2 * 1024, 6 * 1024));
       want = (k == 0) ? guar_lsb[k] + longint'($urandom_range(512, 4 * 1024)) :
           cap_lsb[k] + longint'($urandom_range(512, guar_lsb[k] - cap_lsb[k] - 512));
-      sust_plan[dom_of[k]] = (want * 65536) / (255 * 5242) + 1;
-      pl = limit_pwr(sust_plan[dom_of[k]], 255);
+      sust_plan[dom_of[k]] = (want * 65536) / (boot_code[dom_of[k]] * 5242) + 1;
+      pl = limit_pwr(sust_plan[dom_of[k]], boot_code[dom_of[k]]);
       bound_lsb[k] = (longint'(pl) < guar_lsb[k]) ? longint'(pl) : guar_lsb[k];
     end
 
@@ -192,14 +253,15 @@ class ind_alloc_first_period extends pwr_test_base;
       sust_reg[dom_of[k]] = sust_plan[dom_of[k]];
       sust_write_cycle = env.vif.cycle;
       progress($sformatf(
-               "domain %0d: guarantee %0.3f W, CAP_MAX %0.3f W, SUST_LIMIT %0d (%0.3f W at code 255)",
+               "domain %0d: guarantee %0.3f W, CAP_MAX %0.3f W, SUST_LIMIT %0d (%0.3f W at code %0d)",
                dom_of[k],
                real'(guar_lsb[k]) / 1024.0,
                real'(cap_lsb[k]) / 1024.0,
                sust_reg[dom_of[k]],
                real'(limit_pwr(
-                   sust_reg[dom_of[k]], 255
-               )) / 1024.0
+                   sust_reg[dom_of[k]], boot_code[dom_of[k]]
+               )) / 1024.0,
+               boot_code[dom_of[k]]
                ));
     end
     pwr_wr(part_addr(2 * Domains, PartDemand), 0);

@@ -1,10 +1,28 @@
 // Shared domain under a cap keeps each tenant's guarantee
 
 `include "pwr_common.svh"
+`include "lim_common.svh"
 
 class pwr_alloc_domain_cap extends pwr_test_base;
+  // Check code of domain 0 from the regulator pins
+  lim_volt_model volt;
+  int unsigned   boot_code  = LimBootVcodeReset;
+  int unsigned   check_code = 0;
+  int unsigned   code_moves = 0;
+
   function new(kpc_env env);
     super.new(env, "pwr_alloc_domain_cap");
+    volt = new();
+  endfunction
+
+  // Follow the check code of domain 0 in every cycle
+  virtual function void on_cycle(longint unsigned t);
+    int unsigned u;
+    volt.boot[0] = boot_code;
+    u = volt.code(0, env.vif.vr_req[0], p.dom_state[0].vcode);
+    volt.take(0, env.vif.vr_req[0], env.vif.vr_rsp[0]);
+    if (u != check_code && t > 1) code_moves++;
+    check_code = u;
   endfunction
 
   function void expect_core(int unsigned c, real watts, string what);
@@ -66,7 +84,14 @@ class pwr_alloc_domain_cap extends pwr_test_base;
     set_part(1, 30.0, 0.0);
     set_part(2, 0.0, 0.0);
     pwr_wr(dom_addr(0, DomCapMax), 20 * 1024);
+
+    // DVFS stays off, so the checks run at BOOT_VCODE, programmed to the code the rail boots at
+    boot_code = env.vr[0].code_now;
+    pwr_wr(dom_addr(0, DomBootVcode), boot_code);
     set_ctrl(1'b1, 1'b0);
+    wait_alloc();
+    code_moves = 0;
+    progress($sformatf("BOOT_VCODE of domain 0 set to the rail's boot code %0d", boot_code));
 
     for (int policy = 0; policy < 3; policy += 2) begin
       longint unsigned code;
@@ -93,14 +118,18 @@ class pwr_alloc_domain_cap extends pwr_test_base;
       expect_core(3, 0.0, "cap 10 W");
       check(p.dom_oversub[0] == 1'b0, "domain 0 flagged with guarantees inside its sustained limit");
 
-      // Sustained limit of 10 W at the rail voltage, below the guarantees
-      code = p.dom_state[0].vcode;
+      // Sustained limit of 10 W at the check code, below the guarantees
+      code = check_code;
       sust = sust_for(10.0, code);
       pwr_wr(dom_addr(0, DomSustLimit), 32'(sust));
       wait_bucket_alloc();
       report(policy, $sformatf("domain cap 10 W, sustained limit %0d at code %0d", sust, code));
-      check(p.dom_state[0].vcode == code, $sformatf(
-            "domain 0 voltage code moved from %0d to %0d with DVFS disabled", code, p.dom_state[0].vcode));
+      check(code == boot_code && code_moves == 0, $sformatf(
+            "domain 0 check code %0d moved %0d times with DVFS disabled, expected BOOT_VCODE %0d throughout",
+            check_code,
+            code_moves,
+            boot_code
+            ));
       check(run_in.dom_sust_pwr[0] == limit_pwr(sust, code), $sformatf(
             "sustained power %0d read by the allocator, expected %0d", run_in.dom_sust_pwr[0], limit_pwr(sust, code)));
       // Both guarantees cut to a common level under the sustained power, the surplus gets nothing
