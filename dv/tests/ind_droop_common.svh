@@ -131,7 +131,7 @@ class ind_droop_base extends ind_test_base;
     lat = acc.resp_cycle - acc.hs_cycle;
     if (rvalid_at.exists(lat)) rvalid_at[lat]++;
     else rvalid_at[lat] = 1;
-    check(lat >= 4 && lat <= 7, $sformatf("%s: counter %0d read RVALID %0d cycles after AR, expected 4 to 7", what, index,
+    check(lat >= 5 && lat <= 7, $sformatf("%s: counter %0d read RVALID %0d cycles after AR, expected 5 to 7", what, index,
                                           lat));
     if (cm != null) cm.add_read(acc.hs_cycle, index, v, what);
   endtask

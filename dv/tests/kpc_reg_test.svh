@@ -19,7 +19,7 @@ class kpc_reg_test extends kpc_test_base;
     if (acc.write) begin
       check(lat == 3, $sformatf("write 0x%04h: BVALID %0d cycles after the request, expected 3", acc.addr, lat));
     end else if (acc.addr >= CounterBase && acc.addr < CounterBase + 16'h200 && acc.status == AxiOkay) begin
-      check(lat >= 4 && lat <= 7, $sformatf("counter read 0x%04h: RVALID after %0d cycles, expected 4 to 7",
+      check(lat >= 5 && lat <= 7, $sformatf("counter read 0x%04h: RVALID after %0d cycles, expected 5 to 7",
                                             acc.addr, lat));
     end else if (!(acc.addr >= CounterBase && acc.addr < CounterBase + 16'h200)) begin
       check(lat == 2, $sformatf("read 0x%04h: RVALID %0d cycles after AR, expected 2", acc.addr, lat));
