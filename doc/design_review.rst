@@ -342,3 +342,23 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        ``ind_lim_peak`` (the limit power against an independent model in
        every cycle), ``slow_sustained``, ``slow_sust_tenant``,
        ``pwr_alloc_domain_cap``
+   * - R-16
+     - Medium
+     - Under random load steps on every domain, with the platform current
+       limit set so that no complete window exceeded 90 % of it, the socket
+       flag rose in 13 of 245 windows (5.31 %) at seed 1 and in 6 of 250
+       (2.40 %) at seed 2, above the 1 % of the requirement. Every rise came
+       from the projection of R-8 alone, which extended an early rise of the
+       first two domains to all eight.
+     - Each domain is projected from its own records of the window and its
+       own current of the last window, from no fewer than two records, and a
+       domain without a record counts at its current. The projection over
+       all 32 records, and a domain projection from its first record, count
+       only in a window after one in which the socket flag was high, when the
+       domains that have not reported still hold throttled currents.
+     - ``slow_sock_false`` (seeds 1 and 2), ``slow_peak_current`` (never over
+       the limit in two consecutive windows, seeds 1 to 8),
+       ``dv/unit/cur_lim`` (an early rise of two domains below the limit
+       does not throttle, the same rise after a throttled window does, the
+       domain projection at and above the limit and its release, a rail
+       waking at limit 65535, three random seeds against the unit model)

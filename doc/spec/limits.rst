@@ -170,8 +170,8 @@ The platform current limit also bounds the socket, the sum of the eight
 rail currents. The unit keeps the current ``C[d]`` of each domain's latest
 rail evaluation (0 after reset, and 0 while the domain has had no record).
 Every rail evaluation of a record in cycle 0 also evaluates the socket.
-Let ``s`` be the latest window-strobe cycle before cycle 0 (see below for
-the window currents).
+Let ``s`` be the latest window-strobe cycle before cycle 0, and ``s'`` the
+window strobe before ``s`` (see below for the window currents).
 
 .. list-table::
    :header-rows: 1
@@ -185,10 +185,27 @@ the window currents).
    * - Window base ``B``
      - The socket current ``Sw`` of the window that ends at ``s``, and 0
        if no window has ended since reset
+   * - Domain base ``B[d]``
+     - The window current ``Cw[d]`` of the window that ends at ``s``, and 0
+       if no window has ended since reset
    * - Record count ``n``
      - The number of records on ``est_i`` in cycles ``s+1`` to 0, this
        record included, but at most 32 (the number of cores)
-   * - Projection ``E``
+   * - Domain record count ``m[d]``
+     - The number of records of the cores of domain ``d`` in cycles ``s+1``
+       to 0, this record included, but at most 4
+   * - Throttled window ``A``
+     - 1 if the socket flag was 1 in at least one cycle from ``s'+4`` to
+       ``s+4``, both included. When ``s`` is the first window strobe after
+       reset the cycles start at the first cycle after reset, and when no
+       window has ended since reset ``A`` is 0
+   * - Record floor ``f``
+     - 1 if ``A`` is 1, otherwise 2
+   * - Domain projection ``P[d]``
+     - ``max(0, B[d] + (C[d] - B[d]) * 4 / max(m[d], f))``, exact
+   * - Projection ``D``
+     - ``P[0] + ... + P[7]``
+   * - Socket projection ``E``
      - ``B + (S - B) * 32 / max(n, 8)``, exact and signed
    * - Limit ``L``
      - ``plat_cur_limit_i`` in cycle 3
@@ -196,48 +213,64 @@ the window currents).
      - ``L - peak_hyst`` if ``L > peak_hyst``, otherwise 0 (``peak_hyst``
        read in cycle 3)
    * - Set
-     - ``S > L`` or ``E > L``
+     - ``S > L``, or ``D > L``, or ``A`` is 1 and ``E > L``
    * - Clear
-     - ``S <= M`` and ``E <= M``
+     - ``S <= M`` and ``D <= M``, and also ``E <= M`` if ``A`` is 1
    * - Socket flag, in cycle 4
      - 1 if set, 0 if clear, otherwise unchanged
 
 The socket flag drives ``peak_thr_o`` of every domain. It changes only at
-evaluations, so a record that pushes the socket or its projection over the
+evaluations, so a record that pushes the socket or a projection over the
 limit throttles every domain in cycle 4, the same cycle in which a rail that
-it pushes over its own limit is throttled. Evaluations of a domain with code
-0 give ``C = 0`` and still evaluate the socket.
+it pushes over its own limit is throttled. The socket flag of a cycle is
+the value that drives ``peak_thr_o`` in that cycle, so the evaluation of a
+record in cycle ``s`` counts in ``A`` through the flag of cycle ``s+4``.
+Evaluations of a domain with code 0 give ``C = 0`` and still evaluate the
+socket.
 
-The projection extends the change that the window's first ``n`` records
-made to all 32 records of the window. It is needed because the records of
-a window arrive one by one over up to 140 cycles after the core strobes,
-and ``S`` replaces one domain's current at a time. After a throttled
-window, ``S`` still holds the low currents of the domains that have not
-reported yet, so a window that ends just over the limit crosses it only at
-one of its last records. By then the cores have ramped back up for a good
-part of the next window, which can end over the limit as well. ``E``
-crosses the limit as soon as the first records show the rise. The unit
-compares ``32 * (S - B)`` with ``max(n, 8) * (L - B)`` and with
-``max(n, 8) * (M - B)``, so no divider is needed.
+The projections are needed because the records of a window arrive one by
+one over up to 140 cycles after the core strobes, and ``S`` replaces one
+domain's current at a time. A window that ends just over the limit would
+cross it by ``S`` only at one of its last records, and by then the cores
+have run for a good part of the next window, which can end over the limit
+as well.
 
-Until eight records of the window have come in, ``E`` counts the missing
-ones among the first eight as unchanged, so a record moves ``E`` by at most
-4 times its change of ``S``. Without the floor, one record would move ``E``
-by 32 times its change, and with ``plat_cur_limit_i`` at 65535, the value a
-platform uses for no limit, one core waking to more than 32 A at the start
-of a window would throttle every domain. With the floor, the projection
-alone throttles only when the first eight records, two domains' worth, raise
-``S`` by more than a quarter of ``L - B``. From a base of 0 at a limit of
-65535 that is 16,384 units (256 A).
+``D`` extends the change that each domain's records have made so far to
+all four of its cores, and counts every domain without a record in the
+window at its current, which is then ``B[d]``. Outside a throttle episode
+(``A`` is 0) a domain is projected from no fewer than two of its records,
+so ``P[d]`` is at most twice ``C[d]``, and a rise in the first domains of a
+window is never extended to the domains that have not reported. ``D`` is
+then at most ``2 * S``, so at a limit of 65535, the value a platform uses
+for no limit, the projection alone throttles only when ``S`` is at least
+32,768 units (512 A).
 
-When ``n`` reaches 32, ``E`` equals ``S`` and the rule is the plain
-compare of ``S``. Because ``E`` only adds a reason to set and a condition
-to clear, every evaluation with ``S > L`` sets the flag and no evaluation
-with ``S > M`` clears it. The price is throttling that ``S`` alone would
-not cause. From the eighth record on, ``E`` weighs the window's change of
-``S`` by ``32 / n``, so a rise in the early records of a window that the
-later records do not repeat throttles every domain until enough records
-have come in to bring ``E`` down to ``M``.
+After a window in which the socket flag was high (``A`` is 1), the
+domains that have not reported yet hold currents that the throttle kept
+low, and they rise once the flag is released. For such a window ``P[d]``
+counts from the domain's first record, and ``E`` also extends the change of
+the window's first ``n`` records to all 32 records of the window. Until
+eight records have come in, ``E`` counts the missing ones among the first
+eight as unchanged, so a record moves ``E`` by at most 4 times its change
+of ``S``. ``A`` and ``f`` hold for every evaluation of the window, from its
+first record in cycle ``s+1`` to its last one in the next window-strobe
+cycle.
+
+No divider is needed. The unit compares ``12 * D`` with ``12 * L`` and
+with ``12 * M``, and forms each ``12 * P[d]`` as
+``max(0, 12 * B[d] + w * (C[d] - B[d]))`` with the whole number
+``w = 48 / max(m[d], f)``. It compares ``32 * (S - B)`` with
+``max(n, 8) * (L - B)`` and with ``max(n, 8) * (M - B)``.
+
+A domain with four records in the window projects to its own current, so
+``D`` equals ``S`` once every domain has reported all its cores, and ``E``
+equals ``S`` when ``n`` reaches 32. Because the projections only add
+reasons to set and conditions to clear, every evaluation with ``S > L``
+sets the flag and no evaluation with ``S > M`` clears it. The price is
+throttling that ``S`` alone would not cause, when the first records of a
+domain, or after a throttled window the first records of the socket, rise
+more than the later ones. The flag then holds until enough records have
+come in to bring every projection down to ``M``.
 
 Let cycle ``s`` be a cycle in which ``tick_i.window`` is high. The window
 current ``Cw[d]`` of the window that ends at ``s`` is ``C[d]`` after every
@@ -415,9 +448,15 @@ Collisions
      - Outcome
    * - Record on ``est_i`` in the window-strobe cycle ``s``
      - Counted in the window that ends at ``s``, in its window currents, in
-       its record count ``n`` and in its own rail and socket evaluation
+       its record counts ``n`` and ``m[d]`` and in its own rail and socket
+       evaluation
    * - Record in cycle ``s+1`` or later
      - Counted in the next window only
+   * - Two records of one core in a window
+     - Both count in ``n`` and ``m[d]``, each count up to its cap
+   * - Socket flag in cycle ``s+4``
+     - Counted in ``A`` of the window that follows ``s`` and in ``A`` of the
+       window after it
    * - Records in consecutive cycles
      - Evaluated in order, one per cycle. Each evaluation sees the totals
        and currents of every earlier record
@@ -442,8 +481,11 @@ Assertions
 
 The unit asserts that each domain current is the exact quotient (or 65535
 when it saturates), that the socket sum equals the sum of the latest domain
-currents, that a socket sum or projection above the limit sets the flag,
-that a full window's projection compares like its sum, that the flag never
+currents and the running sum of the domain projections the sum of its
+parts, that a socket sum or projection above the limit sets the flag,
+that a full window's socket projection compares like its sum, that a
+domain with four records projects to its own current, that no domain
+projection is below 0, that the flag never
 clears while the sum is above the release limit, that the cap
 divider is never started while busy, that no window current arrives while a
 bucket is being closed, that the bucket leaving the

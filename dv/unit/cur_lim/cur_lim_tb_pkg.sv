@@ -9,6 +9,9 @@ package cur_lim_tb_pkg;
   localparam int RingDepth = KpcDefaultCfg.RingDepth;
   // Fewest records the socket projection extrapolates from, two domains
   localparam int ProjMinRecords = (2 * CPD < NC) ? 2 * CPD : NC;
+  // Fewest records a domain projection extrapolates from, outside and after a throttled window
+  localparam int DomMinRecords = (CPD < 2) ? CPD : 2;
+  localparam int DomMinRecordsThr = 1;
 
   // Fixed latencies of the specification, counted from the triggering cycle
   localparam int RailLatency = 4;
@@ -62,6 +65,35 @@ package cur_lim_tb_pkg;
     longint unsigned limit_pwr;
   } ev_t;
 
+  // Socket evaluation of one record, compared in its cycle 3
+  typedef struct {
+    longint sum;
+    longint base;
+    longint count;
+    // Domain projection times DomProjScale, with each record floor
+    longint dom_proj;
+    longint dom_proj_thr;
+  } sock_eval_t;
+
+  // A multiple of every record count of a domain, so that projections are whole
+  function automatic longint dom_proj_scale();
+    longint f = 1;
+    for (int k = 2; k <= CPD; k++) f *= k;
+    return f;
+  endfunction
+
+  localparam longint DomProjScale = dom_proj_scale();
+
+  // Domain projection max(0, b + (c - b) * CPD / max(m, floor)) times DomProjScale
+  function automatic longint dom_proj(longint c, longint b, int m, int floor);
+    longint p;
+    int k;
+    if (m == 0) return DomProjScale * b;
+    k = (m < floor) ? floor : m;
+    p = DomProjScale * b + (c - b) * DomProjScale * CPD / k;
+    return (p < 0) ? 0 : p;
+  endfunction
+
   // Model written from the current-limit specification
   class cur_model;
     // Visible outputs
@@ -81,6 +113,12 @@ package cur_lim_tb_pkg;
     longint unsigned acc[ND];
     longint unsigned sock_base;
     int sock_count;
+    longint unsigned sock_dom_base[ND];
+    int sock_dom_count[ND];
+    bit sock_seen;
+    bit sock_thr_last;
+    longint unsigned sock_close_at[$];
+    sock_eval_t sock_evals[longint unsigned];
     bit bucket_pend;
     int window_used;
     ev_t events[longint unsigned][$];
@@ -94,6 +132,8 @@ package cur_lim_tb_pkg;
     int n_sock_clr;
     int n_sock_proj_set;
     int n_sock_proj_hold;
+    int n_sock_dom_set;
+    int n_sock_thr_set;
     int n_cur_sat;
     int n_closes;
     int n_restart;
@@ -124,6 +164,14 @@ package cur_lim_tb_pkg;
       sock = 0;
       sock_base = 0;
       sock_count = 0;
+      foreach (sock_dom_base[d]) begin
+        sock_dom_base[d] = 0;
+        sock_dom_count[d] = 0;
+      end
+      sock_seen = 0;
+      sock_thr_last = 0;
+      sock_close_at.delete();
+      sock_evals.delete();
       cycle = 0;
       bucket_pend = 0;
       bucket_val.delete();
@@ -223,10 +271,24 @@ package cur_lim_tb_pkg;
           foreach (live_cur[k]) sum += live_cur[k];
           // Records of the window so far, this one included, at most one per core
           if (sock_count < NC) sock_count++;
+          if (sock_dom_count[d] < CPD) sock_dom_count[d]++;
+          // Both domain projections, the floor is chosen in cycle 3
+          begin
+            sock_eval_t sv;
+            sv.sum = longint'(sum);
+            sv.base = longint'(sock_base);
+            sv.count = sock_count;
+            sv.dom_proj = 0;
+            sv.dom_proj_thr = 0;
+            for (int k = 0; k < ND; k++) begin
+              sv.dom_proj += dom_proj(longint'(live_cur[k]), longint'(sock_dom_base[k]),
+                                      sock_dom_count[k], DomMinRecords);
+              sv.dom_proj_thr += dom_proj(longint'(live_cur[k]), longint'(sock_dom_base[k]),
+                                          sock_dom_count[k], DomMinRecordsThr);
+            end
+            sock_evals[cycle + SockEvalDelay] = sv;
+          end
           se.kind = EvSockEval;
-          se.cap = sum;
-          se.limit_pwr = sock_base;
-          se.value = sock_count;
           schedule(cycle + SockEvalDelay, se);
         end
         ev.kind = EvRail;
@@ -249,14 +311,28 @@ package cur_lim_tb_pkg;
       if (in.window) begin
         ev_t ev;
         foreach (snap_cur[d]) snap_cur[d] = live_cur[d];
-        // The window's socket current is the base of the next projection
+        // The window's socket and domain currents are the bases of the next projections
         sock_base = 0;
         foreach (live_cur[d]) sock_base += live_cur[d];
         sock_count = 0;
+        foreach (live_cur[d]) begin
+          sock_dom_base[d] = live_cur[d];
+          sock_dom_count[d] = 0;
+        end
+        sock_close_at.push_back(cycle + WinDelay);
         ev.kind = EvWin;
         schedule(cycle + WinDelay, ev);
       end
       if (in.bucket) bucket_pend = 1;
+
+      // Socket flag seen from one window close to the next, both included
+      if (sock_close_at.size() > 0 && sock_close_at[0] == cycle) begin
+        void'(sock_close_at.pop_front());
+        sock_thr_last = sock_seen || sock;
+        sock_seen = sock;
+      end else begin
+        sock_seen = sock_seen || sock;
+      end
 
       // Work due in this cycle
       if (events.exists(cycle)) begin
@@ -268,23 +344,35 @@ package cur_lim_tb_pkg;
               longint s;
               longint b;
               longint n;
+              longint dp;
               bit proj_over;
               bit proj_under;
+              bit dom_over;
+              bit dom_under;
+              sock_eval_t sv;
               ev_t res;
+              sv = sock_evals[cycle];
+              sock_evals.delete(cycle);
               rel = (in.plat > in.hyst) ? in.plat - in.hyst : 0;
-              s = longint'(ev.cap);
-              b = longint'(ev.limit_pwr);
-              n = (ev.value < ProjMinRecords) ? ProjMinRecords : ev.value;
-              // Projection b + (s - b) * NC / max(n, 8) against both limits
-              proj_over = (s - b) * NC > n * (in.plat - b);
-              proj_under = (s - b) * NC <= n * (rel - b);
+              s = sv.sum;
+              b = sv.base;
+              n = (sv.count < ProjMinRecords) ? ProjMinRecords : sv.count;
+              // Socket projection b + (s - b) * NC / max(n, 8), after a throttled window only
+              proj_over = sock_thr_last && ((s - b) * NC > n * (in.plat - b));
+              proj_under = !sock_thr_last || ((s - b) * NC <= n * (rel - b));
+              // Sum of the domain projections, its floor from the last window's flag
+              dp = sock_thr_last ? sv.dom_proj_thr : sv.dom_proj;
+              dom_over = dp > DomProjScale * in.plat;
+              dom_under = dp <= DomProjScale * rel;
               res.kind = EvSock;
-              res.set = (s > in.plat) || proj_over;
-              res.clr = !res.set && (s <= rel) && proj_under;
+              res.set = (s > in.plat) || dom_over || proj_over;
+              res.clr = !res.set && (s <= rel) && dom_under && proj_under;
               if (res.set) n_sock_set++;
               else if (res.clr) n_sock_clr++;
-              if (proj_over && s <= in.plat) n_sock_proj_set++;
-              if (!proj_under && !res.set && s <= rel) n_sock_proj_hold++;
+              if ((dom_over || proj_over) && s <= in.plat) n_sock_proj_set++;
+              if (dom_over && s <= in.plat) n_sock_dom_set++;
+              if (proj_over && !dom_over && s <= in.plat) n_sock_thr_set++;
+              if (!(dom_under && proj_under) && !res.set && s <= rel) n_sock_proj_hold++;
               schedule(cycle + 1, res);
             end
             EvWin: begin

@@ -495,13 +495,12 @@ module tb_cur_lim;
     if (peak_thr != '0) fail("reset code: rail kept at 122 power units");
   endtask
 
-  // Socket projection after a low window, written from the specification.
-  // A window whose records rise evenly is over the limit long before its
-  // partial sum is, because that sum still holds the other domains' low
-  // currents. The projection has to throttle at the first such record once
-  // eight records have arrived.
+  // Socket projections, written from the specification. At 1.0 V a core at
+  // 3200 power units draws 200 current units, and 16 power units more add one
+  // unit. Every domain starts at 800 units, 6400 in all, below the limit 8000
+  // and its release limit 7936.
   task automatic directed_projection();
-    $display("phase: directed socket projection");
+    $display("phase: directed socket projections");
     window_cycles = 400;
     win_left = 1000000;
     bucket_every = 1000;
@@ -516,9 +515,6 @@ module tb_cur_lim;
       in.cap_max[d] = 24'hFFFFFF;
     end
     do_reset(3);
-
-    // A core at 3200 power units and 1.0 V draws 200 current units, 6400 in all,
-    // and 16 power units more add one current unit
     set_all_cores(3200);
     idle(4);
     if (peak_thr != '0) fail("projection: flag set by an even window at 6400");
@@ -526,43 +522,60 @@ module tb_cur_lim;
     idle(8);
     win_left = 1000000;
 
-    // Seven unchanged records, then core 7 at 400 units more projects from
-    // eight records to exactly 8000 and does not set
-    for (int c = 0; c < 7; c++) send_record(c, 3200);
-    send_record(7, 9600);
+    // Domains 0 and 1 rise by 300 units each in the first eight records. The
+    // sum 7000 is below the limit, and so is every domain projection. Spread
+    // over the whole socket the rise would project to 8800.
+    for (int c = 0; c < 2 * CPD; c++) send_record(c, 4400);
     idle(4);
-    if (peak_thr != '0) fail("projection: flag set by a projection of exactly the limit");
-
-    // Core 8 at 51 units more makes 451 from 9 records, projected to 8003
-    send_record(8, 4016);
-    repeat (3) cycle_step();
-    if (peak_thr != '0) fail("projection: flag set before 4 cycles");
-    cycle_step();
-    if (peak_thr != '1)
-      fail("projection: 8003 projected from a sum of 6851 not throttled in 4 cycles");
-
-    // Every other core at 48 units more keeps the projection above the
-    // release limit 7936 while the sum stays at or below it up to record 31
-    for (int c = 9; c < NC; c++) send_record(c, 3968);
-    idle(4);
-    if (peak_thr != '1) fail("projection: flag released inside a rising window");
+    if (peak_thr != '0) fail("projection: an early rise of two domains to 7000 throttled");
     win_left = 0;
     idle(8);
     win_left = 1000000;
 
-    // From the window's 7955, core 31 at 18 units less projects to 7883, below
-    // the release limit, but its sum 7937 is not, so only the next record clears
-    send_record(31, 3680);
+    // Core 8 at 500 units more projects domain 2 from two records to 1800, so
+    // the socket to exactly 8000, which does not set
+    send_record(8, 11200);
     idle(4);
-    if (peak_thr != '1) fail("projection: released while the sum 7937 is above 7936");
-    send_record(30, 3952);
+    if (peak_thr != '0) fail("projection: flag set by a domain projection of exactly the limit");
+
+    // Core 9 at one unit more projects domain 2 to 1802 and the socket to 8002
+    send_record(9, 3216);
+    repeat (3) cycle_step();
+    if (peak_thr != '0) fail("projection: flag set before 4 cycles");
+    cycle_step();
+    if (peak_thr != '1) fail("projection: 8002 projected from a sum of 7501 not throttled in 4 cycles");
+
+    // Core 10 makes domain 2 1520 units, projected from three records to 1760.
+    // The sum 7720 is below the release limit, the projection 7960 is not.
+    send_record(10, 6704);
     idle(4);
-    if (peak_thr != '0) fail("projection: not released at sum 7936 and projection 7879");
+    if (peak_thr != '1) fail("projection: released while the projection 7960 is above 7936");
+
+    // Core 11 completes domain 2, so the projection is the sum 7720
+    send_record(11, 3200);
+    idle(4);
+    if (peak_thr != '0) fail("projection: not released at sum and projection 7720");
+    win_left = 0;
+    idle(8);
+    win_left = 1000000;
+
+    // The flag was high in the last window, so the socket projection counts.
+    // Domains 3 and 4 rise by 10 units per core. Seven records project the
+    // socket to 7720 + 70 * 32 / 8 = 8000 and do not set, the eighth to 8040.
+    for (int c = 3 * CPD; c < 5 * CPD - 1; c++) send_record(c, 3360);
+    idle(4);
+    if (peak_thr != '0) fail("projection: flag set by a socket projection of exactly the limit");
+    send_record(5 * CPD - 1, 3360);
+    repeat (3) cycle_step();
+    if (peak_thr != '0) fail("projection: socket projection set before 4 cycles");
+    cycle_step();
+    if (peak_thr != '1)
+      fail("projection: rise of two domains after a throttled window not throttled, sum 7800");
   endtask
 
   // A rail waking at the start of a window with the platform limit at 65535.
-  // Two domains at 0.6 V draw 133 A and 123 A, far below the limit, and the
-  // projection from fewer than eight records must not throttle the socket.
+  // Two domains at 0.6 V draw 133 A and 123 A, far below the limit, and no
+  // projection throttles the socket.
   task automatic directed_wake_no_limit();
     $display("phase: directed rail wake without a platform limit");
     window_cycles = 400;
@@ -580,27 +593,26 @@ module tb_cur_lim;
     end
     do_reset(3);
 
-    // Core 0 at 20 W draws 2133 units, 32 times that is above the limit
+    // Core 0 at 20 W draws 2133 units, projected to 4266 for its domain
     send_record(0, 20480);
     idle(4);
     if (peak_thr != '0) fail("wake: one record of 2133 units throttled the socket");
 
-    // The whole domain at 8533 units projects to 34132
+    // The whole domain draws 8533 units
     for (int c = 1; c < CPD; c++) send_record(c, 20480);
     idle(4);
     if (peak_thr != '0) fail("wake: one domain of 8533 units throttled the socket");
 
-    // Three cores of domain 1 make 15999 from seven records, projected to 63996
+    // Three cores of domain 1 make 7466 units, projected to 9954 for the domain
     for (int c = CPD; c < CPD + 3; c++) send_record(c, 23894);
     idle(4);
     if (peak_thr != '0) fail("wake: 15999 from seven records throttled the socket");
 
-    // The eighth record makes 16385, projected to 65540 above the limit
+    // The eighth record makes the socket 16385. Spread over all 32 cores it
+    // would project to 65540, above the limit.
     send_record(CPD + 3, 3700);
-    repeat (3) cycle_step();
-    if (peak_thr != '0) fail("wake: flag set before 4 cycles");
-    cycle_step();
-    if (peak_thr != '1) fail("wake: 65540 projected from eight records not throttled in 4 cycles");
+    idle(4);
+    if (peak_thr != '0) fail("wake: two domains at 16385 throttled the socket");
   endtask
 
   initial begin
@@ -686,8 +698,10 @@ module tb_cur_lim;
              model.n_rail_clr, model.n_rail_hold, model.n_rail_vzero);
     $display("coverage: socket set %0d clear %0d, current saturated %0d", model.n_sock_set,
              model.n_sock_clr, model.n_cur_sat);
-    $display("coverage: socket set by the projection alone %0d, held by it alone %0d",
+    $display("coverage: socket set by a projection alone %0d, held by one alone %0d",
              model.n_sock_proj_set, model.n_sock_proj_hold);
+    $display("coverage: socket set by the domain projection %0d, by the socket projection %0d",
+             model.n_sock_dom_set, model.n_sock_thr_set);
     $display("coverage: closes %0d restarts %0d full ring %0d active %0d cap_min %0d cap_max %0d",
              model.n_closes, model.n_restart, model.n_full_ring, model.n_active,
              model.n_cap_min, model.n_cap_max);
@@ -696,6 +710,7 @@ module tb_cur_lim;
     if (model.n_rail_set == 0 || model.n_rail_clr == 0 || model.n_rail_hold == 0 ||
         model.n_rail_vzero == 0 || model.n_sock_set == 0 || model.n_sock_clr == 0 ||
         model.n_sock_proj_set == 0 || model.n_sock_proj_hold == 0 ||
+        model.n_sock_dom_set == 0 || model.n_sock_thr_set == 0 ||
         model.n_closes < 50 || model.n_restart < 2 || model.n_full_ring == 0 ||
         model.n_active == 0 || model.n_cap_min == 0 || model.n_cap_max == 0 ||
         model.n_cap_limit == 0 || model.n_allow_limit == 0)
