@@ -274,17 +274,15 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        compared with the platform limit at every rail evaluation, so the
        socket throttle lands in the same cycle as a rail throttle. The flag
        also rises when the window's current projected from its records so
-       far, B + (S - B) 32 / max(n, 8), is above the limit, and it is
-       released only when the sum and the projection are both at or below
-       the release limit. The floor of eight records keeps one rail waking
-       at the start of a window from throttling every domain when the
-       platform limit is at its maximum.
+       far is above the limit, and it is released only when the sum and the
+       projection are both at or below the release limit. The projection is
+       formed per domain from its own records, and over the whole socket
+       only in a window after a throttled one (see R-16).
      - ``slow_peak_current`` (socket current from the window powers over the
        domain voltages, never over the limit in two consecutive windows,
        under random traffic and sustained load, seeds 1 to 8),
-       ``dv/unit/cur_lim`` (projection at and after the eighth record, a rail
-       waking at platform limit 65535, the rail check at the reset code 255,
-       three random seeds against the unit model), ``ind_lim_peak`` (rail and
+       ``dv/unit/cur_lim`` (projections, a rail waking at platform limit
+       65535, three random seeds against the unit model), ``ind_lim_peak`` (rail and
        socket flags, projection included, against an independent model in
        every cycle)
    * - R-9
@@ -391,6 +389,26 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        is open, kept after its acknowledge, a raise to 220 kept at 180 until
        its acknowledge), the per-cycle model check of the check code in the
        same bench, ``slow_rail_vlower``
+   * - R-16
+     - Medium
+     - Under random load steps on every domain, with the platform current
+       limit set so that no complete window exceeded 90 % of it, the socket
+       flag rose in 13 of 245 windows (5.31 %) at seed 1 and in 6 of 250
+       (2.40 %) at seed 2, above the 1 % of the requirement. Every rise came
+       from the projection of R-8 alone, which extended an early rise of the
+       first two domains to all eight.
+     - Each domain is projected from its own records of the window and its
+       own current of the last window, from no fewer than two records, and a
+       domain without a record counts at its current. The projection over
+       all 32 records, and a domain projection from its first record, count
+       only in a window after one in which the socket flag was high, when the
+       domains that have not reported still hold throttled currents.
+     - ``slow_sock_false`` (seeds 1 and 2), ``slow_peak_current`` (never over
+       the limit in two consecutive windows, seeds 1 to 8),
+       ``dv/unit/cur_lim`` (an early rise of two domains below the limit
+       does not throttle, the same rise after a throttled window does, the
+       domain projection at and above the limit and its release, a rail
+       waking at limit 65535, three random seeds against the unit model)
    * - R-17
      - Medium
      - With buckets of 250 cycles, shorter than an allowance pass, a close
