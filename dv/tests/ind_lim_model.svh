@@ -31,6 +31,10 @@ class ind_lim_model extends kpc_ref_model;
     longint unsigned sum;
     longint unsigned base;
     longint unsigned count;
+    longint unsigned win;
+    longint unsigned cur[MaxDomains];
+    longint unsigned dom_base[MaxDomains];
+    longint unsigned dom_count[MaxDomains];
   } sock_eval_t;
   sock_eval_t sock_q[$];
 
@@ -54,6 +58,17 @@ class ind_lim_model extends kpc_ref_model;
   // Socket current of the last window and records since its strobe
   longint unsigned win_base = 0;
   longint unsigned win_records = 0;
+
+  // Domain currents of the last window and their records since its strobe
+  longint unsigned dom_base[MaxDomains];
+  longint unsigned dom_records[MaxDomains];
+
+  // Window strobes by number, and socket flag cycles counted up to s+3 and s+4 of each
+  longint unsigned strobes = 0;
+  longint unsigned strobe_at[longint unsigned];
+  bit flag_wanted[longint unsigned];
+  longint unsigned flag_count_at[longint unsigned];
+  longint unsigned flag_count = 0;
 
   bit seen_reset = 1'b0;
   bit in_reset = 1'b1;
@@ -92,6 +107,15 @@ class ind_lim_model extends kpc_ref_model;
     since_reset = 0;
     win_base = 0;
     win_records = 0;
+    foreach (dom_base[d]) begin
+      dom_base[d] = 0;
+      dom_records[d] = 0;
+    end
+    strobes = 0;
+    strobe_at.delete();
+    flag_wanted.delete();
+    flag_count_at.delete();
+    flag_count = 0;
     volt.reset();
   endfunction
 
@@ -118,6 +142,14 @@ class ind_lim_model extends kpc_ref_model;
     longint unsigned s = 0;
     for (int unsigned c = 4 * d; c < 4 * d + 4; c++) s += total[c];
     return s;
+  endfunction
+
+  // Throttled window A of the window after strobe k-1: the socket flag high from s'+4 to s+4
+  function bit throttled(longint unsigned k);
+    longint unsigned lo = 0;
+    if (k == 0) return 1'b0;
+    if (k >= 2) lo = flag_count_at[strobe_at[k-2]+3];
+    return flag_count_at[strobe_at[k-1]+4] > lo;
   endfunction
 
   function void push_flag(longint unsigned at, int dom, bit value);
@@ -180,29 +212,6 @@ class ind_lim_model extends kpc_ref_model;
       since_reset++;
     end
 
-    // Socket evaluations reach cycle 3 and read the platform limit and hysteresis
-    while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
-      sock_eval_t e = sock_q.pop_front();
-      longint unsigned lim = r.plat_cur_limit;
-      longint unsigned hy = r.glob.peak_hyst;
-      longint unsigned rel = (lim > hy) ? lim - hy : 0;
-      // Projection of the window from its first records (at least eight), compared without a divide
-      longint proj_d = 32 * (longint'(e.sum) - longint'(e.base));
-      bit proj_over = proj_d > longint'(e.count) * (longint'(lim) - longint'(e.base));
-      bit proj_low = proj_d <= longint'(e.count) * (longint'(rel) - longint'(e.base));
-      if (e.sum > lim || proj_over) begin
-        push_flag(s.cycle + 1, -1, 1'b1);
-        sock_sets++;
-        if (e.sum <= lim) proj_sets++;
-      end else if (e.sum <= rel && proj_low) begin
-        push_flag(s.cycle + 1, -1, 1'b0);
-        sock_clears++;
-      end else begin
-        sock_holds++;
-        if (e.sum <= rel) proj_holds++;
-      end
-    end
-
     // Flags loaded at the edges before this cycle
     while (rail_q.size() > 0 && rail_q[0].at <= s.cycle) begin
       flag_upd_t f = rail_q.pop_front();
@@ -211,6 +220,51 @@ class ind_lim_model extends kpc_ref_model;
     while (sock_flag_q.size() > 0 && sock_flag_q[0].at <= s.cycle) begin
       flag_upd_t f = sock_flag_q.pop_front();
       sock = f.value;
+    end
+
+    // Count socket flag cycles for the throttled window of later windows
+    if (sock) flag_count++;
+    if (flag_wanted.exists(s.cycle)) begin
+      flag_count_at[s.cycle] = flag_count;
+      flag_wanted.delete(s.cycle);
+    end
+
+    // Socket evaluations reach cycle 3 and read the platform limit and hysteresis
+    while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
+      sock_eval_t e = sock_q.pop_front();
+      longint unsigned lim = r.plat_cur_limit;
+      longint unsigned hy = r.glob.peak_hyst;
+      longint unsigned rel = (lim > hy) ? lim - hy : 0;
+      bit thr = throttled(e.win);
+      longint unsigned floor_n = thr ? 1 : 2;
+      longint dom_proj = 0;
+      longint proj_d;
+      bit proj_over, proj_low, dom_over, dom_low;
+
+      // Domain projections from their own records, scaled by 12 to stay whole
+      foreach (e.cur[d]) begin
+        longint unsigned k = (e.dom_count[d] > floor_n) ? e.dom_count[d] : floor_n;
+        longint p12 = 12 * longint'(e.dom_base[d]) + longint'(48 / k) * (longint'(e.cur[d]) - longint'(e.dom_base[d]));
+        if (p12 > 0) dom_proj += p12;
+      end
+      dom_over = dom_proj > 12 * longint'(lim);
+      dom_low = dom_proj <= 12 * longint'(rel);
+
+      // Socket projection counts only after a throttled window
+      proj_d = 32 * (longint'(e.sum) - longint'(e.base));
+      proj_over = thr && proj_d > longint'(e.count) * (longint'(lim) - longint'(e.base));
+      proj_low = !thr || proj_d <= longint'(e.count) * (longint'(rel) - longint'(e.base));
+      if (e.sum > lim || dom_over || proj_over) begin
+        push_flag(s.cycle + 1, -1, 1'b1);
+        sock_sets++;
+        if (e.sum <= lim) proj_sets++;
+      end else if (e.sum <= rel && dom_low && proj_low) begin
+        push_flag(s.cycle + 1, -1, 1'b0);
+        sock_clears++;
+      end else begin
+        sock_holds++;
+        if (e.sum <= rel) proj_holds++;
+      end
     end
 
     // Peak throttle at the sequencer and PI inputs
@@ -265,6 +319,13 @@ class ind_lim_model extends kpc_ref_model;
       begin
         sock_eval_t e;
         win_records++;
+        dom_records[d]++;
+        e.win = strobes;
+        foreach (cur[k]) begin
+          e.cur[k] = cur[k];
+          e.dom_base[k] = dom_base[k];
+          e.dom_count[k] = (dom_records[k] > 4) ? 4 : dom_records[k];
+        end
         e.at = s.cycle + 3;
         e.sum = sum;
         e.base = win_base;
@@ -282,6 +343,14 @@ class ind_lim_model extends kpc_ref_model;
       win_base = 0;
       foreach (cur[d]) win_base += cur[d];
       win_records = 0;
+      foreach (cur[d]) begin
+        dom_base[d] = cur[d];
+        dom_records[d] = 0;
+      end
+      strobe_at[strobes] = s.cycle;
+      strobes++;
+      flag_wanted[s.cycle+3] = 1'b1;
+      flag_wanted[s.cycle+4] = 1'b1;
       if (win_hist.size() > 8) void'(win_hist.pop_front());
     end
   endfunction

@@ -35,6 +35,9 @@ class ind_sock_model extends kpc_ref_model;
     longint unsigned count;
     longint unsigned win;
     bit zero_code;
+    longint unsigned cur[MaxDomains];
+    longint unsigned dom_base[MaxDomains];
+    longint unsigned dom_count[MaxDomains];
   } sock_eval_t;
   sock_eval_t sock_q[$];
 
@@ -53,6 +56,16 @@ class ind_sock_model extends kpc_ref_model;
   longint unsigned records = 0;
   longint unsigned strobes = 0;
   longint unsigned last_strobe = 0;
+
+  // Domain currents of the last window and their records since its strobe
+  longint unsigned dom_base[MaxDomains];
+  longint unsigned dom_records[MaxDomains];
+
+  // Window strobes by number, and socket flag cycles counted up to s+3 and s+4 of each
+  longint unsigned strobe_at[longint unsigned];
+  bit flag_wanted[longint unsigned];
+  longint unsigned flag_count_at[longint unsigned];
+  longint unsigned flag_count = 0;
 
   // One window, numbered by the strobes before it
   typedef struct {
@@ -107,6 +120,14 @@ class ind_sock_model extends kpc_ref_model;
     records = 0;
     strobes = 0;
     last_strobe = 0;
+    foreach (dom_base[d]) begin
+      dom_base[d] = 0;
+      dom_records[d] = 0;
+    end
+    strobe_at.delete();
+    flag_wanted.delete();
+    flag_count_at.delete();
+    flag_count = 0;
     wins.delete();
     rise_at.delete();
     u_hist.delete();
@@ -127,6 +148,14 @@ class ind_sock_model extends kpc_ref_model;
       w.closed = 1'b0;
       wins[k] = w;
     end
+  endfunction
+
+  // Throttled window A of the window after strobe k-1: the socket flag high from s'+4 to s+4
+  function bit throttled(longint unsigned k);
+    longint unsigned lo = 0;
+    if (k == 0) return 1'b0;
+    if (k >= 2) lo = flag_count_at[strobe_at[k-2]+3];
+    return flag_count_at[strobe_at[k-1]+4] > lo;
   endfunction
 
   // Check code of domain d in cycle t, 256 if that cycle is not known
@@ -177,16 +206,51 @@ class ind_sock_model extends kpc_ref_model;
       since_reset++;
     end
 
+    // Flags loaded at the edges before this cycle, socket and rail entries interleaved out of order
+    begin
+      flag_upd_t later[$];
+      foreach (flag_q[i]) begin
+        if (flag_q[i].at <= s.cycle) begin
+          if (flag_q[i].dom < 0) sock = flag_q[i].value;
+          else rail[flag_q[i].dom] = flag_q[i].value;
+        end else later.push_back(flag_q[i]);
+      end
+      flag_q = later;
+    end
+
+    // Count socket flag cycles for the throttled window of later windows
+    if (sock) flag_count++;
+    if (flag_wanted.exists(s.cycle)) begin
+      flag_count_at[s.cycle] = flag_count;
+      flag_wanted.delete(s.cycle);
+    end
+
     // Socket evaluations reach cycle 3 and read the platform limit and hysteresis
     while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
       sock_eval_t e = sock_q.pop_front();
       longint unsigned lim = r.plat_cur_limit;
       longint unsigned hy = r.glob.peak_hyst;
       longint unsigned rel = (lim > hy) ? lim - hy : 0;
-      longint proj = 32 * (longint'(e.sum) - longint'(e.base));
-      bit proj_over = proj > longint'(e.count) * (longint'(lim) - longint'(e.base));
-      bit proj_low = proj <= longint'(e.count) * (longint'(rel) - longint'(e.base));
-      if (e.sum > lim || proj_over) begin
+      bit thr = throttled(e.win);
+      longint unsigned floor_n = thr ? 1 : 2;
+      longint dom_proj = 0;
+      longint proj;
+      bit proj_over, proj_low, dom_over, dom_low;
+
+      // Domain projections from their own records, scaled by 12 to stay whole
+      foreach (e.cur[d]) begin
+        longint unsigned k = (e.dom_count[d] > floor_n) ? e.dom_count[d] : floor_n;
+        longint p12 = 12 * longint'(e.dom_base[d]) + longint'(48 / k) * (longint'(e.cur[d]) - longint'(e.dom_base[d]));
+        if (p12 > 0) dom_proj += p12;
+      end
+      dom_over = dom_proj > 12 * longint'(lim);
+      dom_low = dom_proj <= 12 * longint'(rel);
+
+      // Socket projection counts only after a throttled window
+      proj = 32 * (longint'(e.sum) - longint'(e.base));
+      proj_over = thr && proj > longint'(e.count) * (longint'(lim) - longint'(e.base));
+      proj_low = !thr || proj <= longint'(e.count) * (longint'(rel) - longint'(e.base));
+      if (e.sum > lim || dom_over || proj_over) begin
         flag_upd_t x;
         x.at = s.cycle + 1;
         x.dom = -1;
@@ -200,7 +264,7 @@ class ind_sock_model extends kpc_ref_model;
           rise_at[s.cycle+1] = rr;
           if (e.zero_code) zero_sock_sets++;
         end
-      end else if (e.sum <= rel && proj_low) begin
+      end else if (e.sum <= rel && dom_low && proj_low) begin
         flag_upd_t x;
         x.at = s.cycle + 1;
         x.dom = -1;
@@ -209,13 +273,6 @@ class ind_sock_model extends kpc_ref_model;
         sock_clears++;
         if (sock && e.zero_code) zero_sock_clears++;
       end
-    end
-
-    // Flags loaded at the edges before this cycle
-    while (flag_q.size() > 0 && flag_q[0].at <= s.cycle) begin
-      flag_upd_t x = flag_q.pop_front();
-      if (x.dom < 0) sock = x.value;
-      else rail[x.dom] = x.value;
     end
 
     // Peak throttle against the model
@@ -285,6 +342,12 @@ class ind_sock_model extends kpc_ref_model;
       end
       foreach (cur[k]) sum += cur[k];
       records++;
+      dom_records[d]++;
+      foreach (cur[k]) begin
+        e.cur[k] = cur[k];
+        e.dom_base[k] = dom_base[k];
+        e.dom_count[k] = (dom_records[k] > 4) ? 4 : dom_records[k];
+      end
       e.at = s.cycle + 3;
       e.sum = sum;
       e.base = win_base;
@@ -307,6 +370,13 @@ class ind_sock_model extends kpc_ref_model;
       wins[strobes].records = records;
       wins[strobes].closed = 1'b1;
       win_base = sw;
+      foreach (cur[d]) begin
+        dom_base[d] = cur[d];
+        dom_records[d] = 0;
+      end
+      strobe_at[strobes] = s.cycle;
+      flag_wanted[s.cycle+3] = 1'b1;
+      flag_wanted[s.cycle+4] = 1'b1;
       last_strobe = s.cycle;
       records = 0;
       strobes++;
