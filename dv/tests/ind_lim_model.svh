@@ -79,6 +79,7 @@ class ind_lim_model extends kpc_ref_model;
   longint unsigned rail_rises = 0, sock_rises = 0, max_sum = 0;
   longint unsigned lim_pwr_changes = 0, proj_sets = 0, proj_holds = 0;
   longint unsigned boot_evals = 0, lowered_evals = 0;
+  longint unsigned throttled_evals = 0, dom_proj_sets = 0, sock_proj_sets = 0;
   bit last_rail[MaxDomains];
   bit last_sock = 1'b0;
 
@@ -251,6 +252,7 @@ class ind_lim_model extends kpc_ref_model;
       dom_low = dom_proj <= 12 * longint'(rel);
 
       // Socket projection counts only after a throttled window
+      if (thr) throttled_evals++;
       proj_d = 32 * (longint'(e.sum) - longint'(e.base));
       proj_over = thr && proj_d > longint'(e.count) * (longint'(lim) - longint'(e.base));
       proj_low = !thr || proj_d <= longint'(e.count) * (longint'(rel) - longint'(e.base));
@@ -258,6 +260,8 @@ class ind_lim_model extends kpc_ref_model;
         push_flag(s.cycle + 1, -1, 1'b1);
         sock_sets++;
         if (e.sum <= lim) proj_sets++;
+        if (e.sum <= lim && dom_over) dom_proj_sets++;
+        if (e.sum <= lim && !dom_over) sock_proj_sets++;
       end else if (e.sum <= rel && dom_low && proj_low) begin
         push_flag(s.cycle + 1, -1, 1'b0);
         sock_clears++;
@@ -365,6 +369,8 @@ class ind_lim_model extends kpc_ref_model;
              name, proj_sets, proj_holds, lim_pwr_changes);
     $display("%s: %0d rail evaluations at the boot code, %0d at a requested code below the acknowledged one", name,
              boot_evals, lowered_evals);
+    $display("%s: %0d socket evaluations after a throttled window, %0d sets by the domain projection, %0d by the socket projection alone",
+             name, throttled_evals, dom_proj_sets, sock_proj_sets);
   endfunction
 endclass
 
