@@ -35,7 +35,7 @@ foreach inst [[ord::get_db_block] getInsts] {
           puts $report "macro $name corner $corner $check $way no_path"
           continue
         }
-        set ws [sta::format_time [[[lindex $paths 0] path] slack] 2]
+        set ws [sta::format_time [[lindex $paths 0] slack] 2]
         puts $report "macro $name corner $corner $check $way worst_slack $ws"
         puts "corners: macro $name $corner $check $way worst slack $ws ps"
       }

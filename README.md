@@ -47,11 +47,14 @@ testbench models.
   frequency raise, a floor clock handshake beside an open voltage handshake,
   resynchronization after reset, and an active copy of the V/F table that is
   switched at enable only after every rail has been raised to it.
-- Peak rail and socket current limits formed in one pipeline, the socket
-  current also projected from a window's first records, sustained current
-  limit with a 64-bucket ring in one RAM macro, a per-bucket allowance never
-  above the limit and the limit converted to power at the present voltage
-  from reset on, thermal warn and trip with hysteresis,
+- Peak rail and socket current limits formed in one pipeline, at a check
+  voltage that is the boot code (BOOT_VCODE) until a rail's first voltage
+  acknowledge and the lower of the old and new code during a voltage
+  handshake. The socket current is also projected per domain from a
+  window's first records. Sustained current limit with a 64-bucket ring in
+  one RAM macro, a per-bucket allowance in current never above the limit,
+  converted with the limit to power at the present voltage one domain per
+  cycle from reset on. Thermal warn and trip with hysteresis,
   stuck and out-of-range sensor screening, filtered PROCHOT.
 - AXI4-Lite register file with requester IDs, partition firewall, shadowed
   mode registers, timebase, 48-bit energy, residency counters and a level
@@ -101,6 +104,7 @@ make lint test elab coverage formal mutants
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to its own copy of the tree, built without coverage, and run against its catching tests in table order up to the first kill |
 | `make synth` | Full-size synthesis with the OpenROAD flow on ASAP7, a slow-corner timing report and cells, flops and area per unit (not in CI) |
 | `make pnr` | Layout of the reduced top unit by unit with the OpenROAD flow, `PNR_JOBS` units at a time on `PNR_CORES` threads each, checked for routing, router DRC and setup and hold slack at WC and BC (not in CI) |
+| `make pnr-full` | Layout of the sustained-limit unit at full size, its ring on the RAM macro, with the same configuration, constraints and checks, and the paths into and out of the macro timed at WC and BC (not in CI) |
 | `make gate` | The reduced top's synthesized netlist in Icarus with the ASAP7 cell models, from X through reset; fails on any unknown control output (not in CI) |
 | `make gate-smoke` | The same netlist: identification and register reads over AXI and a droop step on core 0 (not in CI) |
 | `make gate-throttle` | The same netlist for 40,330 cycles: a droop step in the stretch action, the throttle action written to MODE taking over at the first period boundary, then a droop step on core 0 and its paced release in the throttle action. Fails on a wrong dispatch or stretch value or edge, an unknown control output or the cycle watchdog (not in CI, about 80 CPU-minutes) |
@@ -138,7 +142,15 @@ reset timebase unless the test says otherwise.
 | Peak-current flags, domain currents and sustained limit power against an independent cycle model | as the current-limit rules state | exact in every cycle, 0 mismatches over 15,718 rail evaluations in 2 seeds | `make test-top` (`ind_lim_peak`) |
 | Dispatch pins against an independent ramp, idle and wake-stagger model | as the droop and ramp rules state | exact in every cycle from reset, 0 mismatches, 311 wake grants | `make test-top` (`ind_droop_ramp`, `ind_lim_peak`) |
 | Sensor screening, stuck rule, masks and PROCHOT filter against an independent model | as the thermal rules state | exact in every cycle, 0 mismatches, 130,532 screenings, 385 PROCHOT changes | `make test-top` (`ind_therm_screen`) |
-| Sustained limit budget cap | set once per bucket from the ring headroom, never above the limit | exact against the model every cycle | `make test-top` (`slow_sustained`) |
+| Droop event counters against an independent model | as the droop and telemetry rules state | 0 mismatches, 1,179 and 1,003 reads bit for bit, 3,166 and 3,272 events | `make test-top` (`ind_droop_count`) |
+| Reset during a droop, strobes during reset, idle windows at a dispatch limit of 0 | as the reset, estimation and ramp rules state | 0 mismatches: 7 resets in droops with pins checked in every reset cycle, 1,550 and 1,726 strobes in reset ignored, 646 and 609 records of windows with a limit of 0 | `make test-top` (`ind_reset_droop`, `ind_reset_strobe`, `ind_idle_zero`) |
+| Budget guard at cap 0, capping-off strobes, an allocation ending while the PI loops run | as the PI and allocation rules state | 0 mismatches over 105k to 185k cycles per test and seed | `make test-top` (`ind_guard_zero`, `ind_cap_off`, `ind_alloc_pi_busy`) |
+| Buckets shorter than an allowance pass, voltage code 0 | every allowance from one close; code 0 neither sets nor clears a rail flag | 0 mismatches, 2,816 evaluations at code 0 | `make test-top` (`ind_lim_bucket_short`, `ind_lim_vcode0`) |
+| Sustained limit budget cap | the bucket's allowance at the present voltage, never above the limit power | exact against the model every cycle | `make test-top` (`slow_sustained`) |
+| Sustained cap after a 20% voltage fall in mid-bucket | grant within the allowance from the next period, moving average at or below the limit | 40 grants, worst 0.9998 of the allowance, moving average 19.98 A against 20 A (25.0 A against 20.0 A before the change) | `make test-top` (`slow_sust_vfall`) |
+| Rail booted at the lowest table voltage, DVFS off, load above the peak limit | throttle within one window plus 4 cycles, never over two windows running | throttle 16 cycles after the window end, 31 over-limit windows, none consecutive (120 consecutive before the change) | `make test-top` (`slow_rail_boot`) |
+| Load near the peak limit during a voltage lowering | never over the limit two windows running | throttle 160 cycles after the request, 0 consecutive (8 windows over without a throttle before the change) | `make test-top` (`slow_rail_vlower`) |
+| False socket throttles, random load on every domain, no complete window above 90% of the platform limit | at most 1% of windows | 0 of 233 and 0 of 250 windows (5.31% and 2.40% with the earlier projection) | `make test-top` (`slow_sock_false`, seeds 1 and 2) |
 | Peak current, rails | never over the peak limit two windows in a row | never, 163 to 176 domain-windows over the limit per seed | `make test-top` (`slow_peak_current`, seeds 1 to 8) |
 | Peak current, socket | never over the platform limit two windows in a row | never, 29 or 30 over-limit windows per seed | `make test-top` (`slow_peak_current`, seeds 1 to 8) |
 | Peak throttle | within one window plus 4 cycles | by the end of the violating window | `make test-top` (`slow_peak_current`) |
