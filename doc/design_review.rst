@@ -404,7 +404,8 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        only in a window after one in which the socket flag was high, when the
        domains that have not reported still hold throttled currents.
      - ``slow_sock_false`` (seeds 1 and 2), ``slow_peak_current`` (never over
-       the limit in two consecutive windows, seeds 1 to 8),
+       the limit in two consecutive windows at seeds 1 to 8; seeds 9, 16 and
+       24 keep one such pair each and are listed as known failures),
        ``dv/unit/cur_lim`` (an early rise of two domains below the limit
        does not throttle, the same rise after a throttled window does, the
        domain projection at and above the limit and its release, a rail

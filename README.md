@@ -110,7 +110,8 @@ make lint test elab coverage formal mutants
 | `make gate-throttle` | The same netlist for 40,330 cycles: a droop step in the stretch action, the throttle action written to MODE taking over at the first period boundary, then a droop step on core 0 and its paced release in the throttle action. Fails on a wrong dispatch or stretch value or edge, an unknown control output or the cycle watchdog (not in CI, about 80 CPU-minutes) |
 
 `.ci/run` installs ccache and the Python packages, runs the test command and
-prints the wall and CPU time of each stage.
+prints the wall and CPU time of each stage. Where that time goes, and how the
+builds are arranged to keep it short, is in `doc/ci_time.rst`.
 Tests that are known to fail are listed in `dv/tests/known_failures.txt`
 (by name, or by name and seed); they still run and are reported as XFAIL.
 
@@ -139,7 +140,7 @@ reset timebase unless the test says otherwise.
 | Estimator against a cycle model of the specification | exact | 0 mismatches in 15,846 and 15,818 records compared bit for bit, with idle flags, overwrite pulses, 381 window sums and 15 period averages per seed | `make test-top` (`ind_est_exact`) |
 | Sequencer launches against the decision rules | first matching rule in every cycle | 0 mismatches in 1,091,000 and 1,122,848 domain decisions, every rule reached | `make test-top` (`ind_seq_rules`) |
 | Budget guard caps and PI busy against a cycle model | exact | 0 mismatches over 100,865 cycles of 32 cores per seed | `make test-top` (`ind_pi_guard`) |
-| Peak-current flags, domain currents and sustained limit power against an independent cycle model | as the current-limit rules state | exact in every cycle, 0 mismatches over 15,718 rail evaluations in 2 seeds | `make test-top` (`ind_lim_peak`) |
+| Peak-current flags, domain currents, check voltage and sustained limit power against an independent cycle model | as the current-limit rules state | exact in every cycle, 0 mismatches over 15,800 rail evaluations in 2 seeds, 92 of them at code 0 | `make test-top` (`ind_lim_peak`) |
 | Dispatch pins against an independent ramp, idle and wake-stagger model | as the droop and ramp rules state | exact in every cycle from reset, 0 mismatches, 311 wake grants | `make test-top` (`ind_droop_ramp`, `ind_lim_peak`) |
 | Sensor screening, stuck rule, masks and PROCHOT filter against an independent model | as the thermal rules state | exact in every cycle, 0 mismatches, 130,532 screenings, 385 PROCHOT changes | `make test-top` (`ind_therm_screen`) |
 | Droop event counters against an independent model | as the droop and telemetry rules state | 0 mismatches, 1,179 and 1,003 reads bit for bit, 3,166 and 3,272 events | `make test-top` (`ind_droop_count`) |
@@ -152,23 +153,25 @@ reset timebase unless the test says otherwise.
 | Load near the peak limit during a voltage lowering | never over the limit two windows running | throttle 160 cycles after the request, 0 consecutive (8 windows over without a throttle before the change) | `make test-top` (`slow_rail_vlower`) |
 | False socket throttles, random load on every domain, no complete window above 90% of the platform limit | at most 1% of windows | 0 of 233 and 0 of 250 windows (5.31% and 2.40% with the earlier projection) | `make test-top` (`slow_sock_false`, seeds 1 and 2) |
 | Peak current, rails | never over the peak limit two windows in a row | never, 163 to 176 domain-windows over the limit per seed | `make test-top` (`slow_peak_current`, seeds 1 to 8) |
-| Peak current, socket | never over the platform limit two windows in a row | never, 29 or 30 over-limit windows per seed | `make test-top` (`slow_peak_current`, seeds 1 to 8) |
+| Peak current, socket | never over the platform limit two windows in a row | never at seeds 1 to 8, 29 or 30 over-limit windows per seed; one pair at seeds 9, 16 and 24 (known issue) | `make test-top` (`slow_peak_current`, seeds 1 to 9, 16 and 24) |
 | Peak throttle | within one window plus 4 cycles | by the end of the violating window | `make test-top` (`slow_peak_current`) |
 | Thermal trip to the floor ratio | within one control period (40,000 cycles) | 104 to 109 cycles | `make test-top` (`slow_thermal_trip`) |
 | Stuck sensor at a load step | healthy sensor never faulted | no fault; frozen sensor faulted after 10.2 buckets | `make test-top` (`slow_stuck_step`) |
 | PROCHOT during a raise, silent regulator | floor reached | 159 cycles (bound from the specification 315) | `make test-top` (`slow_floor_silent_vr`) |
 | Voltage never below the V/F minimum | every cycle | 0 violations, monitor armed in every cycle including table changes between disable and enable | `make test-top` (`slow_dvfs_storm`, `slow_vf_reenable`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
-| Line coverage | 90% | 99.2% (637 of 642 points), every unit 95% or more, 22 points excluded with reasons | `make coverage` |
-| Branch coverage | 90% | 98.4% (950 of 965), every unit 95.8% or more | `make coverage` |
+| Line coverage | 90% | 99.5% (646 of 649 points), every unit 95% or more, 29 points excluded with reasons | `make coverage` |
+| Branch coverage | 90% | 98.5% (992 of 1,007), every unit 95.8% or more | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +859.1 ps worst setup slack (current limiter, sustained cap path), 0 of 85,306 endpoints violating, 391,797 cells, on the RTL before the socket projection and the sustained-limit power refresh (not rerun since) | `make synth` |
+| Mutants | every row killed, proved equivalent or waived (at most 2) | 29 rows: 26 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | **missed**: -274.8 ps worst setup slack, 1 of 86,412 endpoints violating (platform current limit input to the socket flag), next worst +116.6 ps, 399,460 cells | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
-clean clone in 84 minutes and 12,567 CPU-seconds on the 8-core build machine
-while layout jobs shared it: 31 minutes of tests (3,518 CPU-seconds), 11 of
-formal (1,286) and 41 of mutants (7,726).
+clean clone with an empty HOME and `CI=true` in 1,027 s (17 minutes) and
+4,843 CPU-seconds on the idle 8-core build machine: lint to 9 s, test to 438 s
+(2,219 CPU-seconds), elab and coverage to 447 s, formal to 643 s (505) and
+mutants to 1,027 s (2,099). No run pinned to 2 cores has been made; from the
+CPU-seconds it is expected at about 45 minutes.
 
 ### Formal
 
@@ -187,27 +190,27 @@ the same tasks took up to ten times the CPU time.
 ### Area
 
 Cells, flops and area per unit from `make synth` at full size (ASAP7 cells,
-before placement). The "before" column is the design before this release's
-area work and review fixes, the "after" column the design as it stands.
+before placement). The "before" column is the design before the area work
+and the review fixes, the "after" column the design as it stands.
 
 | Unit | Cells before | Cells after | Flops before | Flops after | Area after (um2) |
 | --- | ---: | ---: | ---: | ---: | ---: |
 | alloc | 79,650 | 74,907 | 10,717 | 9,982 | 9,811.2 |
-| cfg | 59,007 | 54,576 | 7,844 | 7,818 | 6,833.3 |
-| cur_lim | 24,070 | 30,569 | 2,653 | 2,522 | 3,833.0 |
+| cfg | 59,007 | 54,813 | 7,844 | 7,882 | 6,881.6 |
+| cur_lim | 24,070 | 38,072 | 2,653 | 3,013 | 4,747.7 |
 | droop_fe | 23,616 | 25,376 | 2,304 | 2,304 | 3,501.5 |
 | droop_resp | 12,428 | 12,780 | 1,074 | 1,074 | 1,537.6 |
 | dvfs_seq | 24,465 | 35,965 | 665 | 1,162 | 3,728.2 |
 | pi | 19,231 | 19,179 | 845 | 845 | 2,216.5 |
 | pwr_est | 88,081 | 78,859 | 14,067 | 14,228 | 11,473.7 |
 | ramp_lim | 12,242 | 10,616 | 976 | 976 | 1,332.7 |
-| telem | 14,273 | 14,860 | 2,489 | 2,489 | 2,146.5 |
+| telem | 14,273 | 14,606 | 2,489 | 2,489 | 2,133.0 |
 | therm | 12,212 | 12,930 | 1,764 | 1,796 | 1,672.7 |
-| kpc_ram_sp (wrapper) | 20,882 | 21,099 | 4,224 | 4,224 | 4,556.7 |
+| kpc_ram_sp (wrapper) | 20,882 | 21,276 | 4,224 | 4,224 | 4,543.0 |
 | kpc_rst_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
 | kpc_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
 | kpc_top (glue) | 72 | 77 | 0 | 0 | 7.4 |
-| **Total** | 390,233 | 391,797 | 49,626 | 49,424 | 52,652.5 |
+| **Total** | 390,233 | 399,460 | 49,626 | 49,979 | 53,588.4 |
 
 The area cuts took 4,700 cells out of the allocator (a streamed search and one
 shared multiplier), 4,400 out of the configuration unit (byte strobes on the
@@ -216,8 +219,9 @@ leakage row read per cycle, one period-sum write port, the idle test on the
 captured limit). The review fixes added about the same back: the active V/F
 table and its checks at enable in the sequencer (11,500) and the exact rail
 currents with their reciprocal table in the current limiter (6,500). The
-total therefore stays near 392,000 cells, about four times the architecture's
-estimate of 100,000. What stays large, and why:
+total therefore stays near 400,000 cells (399,460 with the check voltage,
+the per-domain socket projection and the sustained cap at the present
+voltage), about four times the architecture's estimate of 100,000. What stays large, and why:
 
 - The estimator's 8,192 capture flops and their one-hot read, because all 32
   cores can strobe in one cycle.
@@ -234,117 +238,132 @@ estimate of 100,000. What stays large, and why:
 ### Layout
 
 The whole top at its smallest legal size (2 cores, 1 domain, 1 partition, 1
-event, `syn/kpc_top_pnr.sv`) synthesizes to 140,910 cells, far beyond the
-30,000 cells that the flow routes in an hour here, so `make pnr` synthesizes
-that top once and lays out each of its 17 units on its own from one config
-and one SDC, several at a time. The configuration unit and the current
-limiter dissolve into the top in synthesis and are laid out as their parts.
-Setup checks carry 50 ps of clock uncertainty and hold checks 20 ps, since
-hold compares an edge with itself and jitter drops out; hold is repaired to
-a 5 ps margin. A combinational unit (`kpc_cfg_decode`) is timed against a
-virtual clock of the same period, and the register read path and the
-estimator, which take whole tables in at their ports, get dies sized for
+event, `syn/kpc_top_pnr.sv`) synthesizes to about 141,000 cells, far beyond
+the 30,000 cells that the flow routes in an hour here, so `make pnr`
+synthesizes that top once and lays out each of its 17 units on its own from
+one config and one SDC, several at a time. The configuration unit and the
+current limiter dissolve into the top in synthesis and are laid out as their
+parts. Setup checks carry 50 ps of clock uncertainty and hold checks 20 ps,
+since hold compares an edge with itself and jitter drops out. Hold is
+repaired to a 5 ps margin. A combinational unit (`kpc_cfg_decode`) is timed
+against a virtual clock of the same period, and the register read path and
+the estimator, which take whole tables in at their ports, get dies sized for
 their pins. Paths between units are timed only through each unit's port
-delays, a fifth of the period on each side. At this size the sustained ring
-is on flops, so the ring macro is not placed.
+delays, a fifth of the period on each side.
 
-The table gives the layout of every unit of the current RTL. Each unit's
-netlist is the one `make pnr` cuts from the synthesis of the current RTL
-(compared file by file). The units ran in several batches with the same
-configuration and SDC. The sustained-limit unit was laid out again after its
-RTL changed, and once more after a run stopped at the machine's memory
-limit.
+Every unit is laid out at the reduced size, because that is the size at
+which the units of one top fit the flow and the machine (a detailed route
+of 20,000 to 25,000 cells takes 6 to 12 GB and about an hour here). At
+that size the per-core, per-domain and per-partition arrays are narrower, so
+the multiplexers and sums over them are shallower than at full size; the
+full-size paths are timed by `make synth` before placement. The
+sustained-limit unit is also laid out at its full size (8 domains,
+`make pnr-full`), because only there is its ring larger than 4,096 bits and
+placed as the `fakeram7_64x256` macro, with a 2 um halo, its own power grid
+connected from M4 to M5, and its read and write paths timed at both corners.
 
-| Unit | Cells synthesized | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
-| --- | ---: | ---: | --- | --- | --- |
-| kpc_droop_fe | 793 | 1,079 | +991.30 / +21.12 | +1240.75 / +25.08 | pass |
-| kpc_droop_resp | 1,184 | 1,581 | +827.74 / +30.40 | +1376.43 / +18.92 | pass |
-| kpc_ramp_lim | 946 | 1,170 | +1057.24 / +44.74 | +1538.61 / +30.53 | pass |
-| kpc_therm | 1,389 | 1,890 | +1241.16 / +19.04 | +1628.25 / +10.82 | pass |
-| kpc_dvfs_seq | 6,504 | 7,712 | +303.81 / +31.33 | +1050.60 / +18.80 | pass |
-| kpc_cur_lim_sock | 1,396 | 1,647 | +784.75 / +23.24 | +1421.90 / +10.75 | pass |
-| kpc_cur_lim_rail | 8,321 | | | | no result (after clock-tree synthesis: setup +668.4 ps, hold +18.9 ps), stopped by the machine's memory limit in detailed route |
-| kpc_cur_lim_sust | 20,352 | | | | no result (after clock-tree synthesis: setup +346.2 ps, hold +15.2 ps), stopped by the machine's memory limit in detailed route |
-| kpc_pi | 6,025 | 6,616 | +347.73 / +25.93 | +1223.70 / +19.24 | pass |
-| kpc_alloc | 18,369 | | | | no result (after clock-tree synthesis: setup +503.1 ps, hold +5.1 ps), still in detailed route when the run was stopped |
-| kpc_pwr_est | 25,183 | | | | no result (after clock-tree synthesis: setup +725.2 ps, hold +5.8 ps), stopped by the machine's memory limit in detailed route |
-| kpc_telem | 23,657 | | | | no result (after clock-tree synthesis: setup +649.1 ps, hold +16.8 ps), still in detailed route when the run was stopped |
-| kpc_cfg_axi | 540 | 978 | +1137.65 / +21.61 | +1285.62 / +18.35 | pass |
-| kpc_cfg_decode | 140 | 212 | +1034.82 / +123.74 | +1263.39 / +72.95 | pass |
-| kpc_cfg_regs | 5,452 | 7,548 | +787.37 / +30.84 | +1140.11 / +12.90 | pass |
-| kpc_cfg_tables | 17,848 | | | | no result (after clock-tree synthesis: setup +534.7 ps, hold +24.2 ps), still in detailed route when the run was stopped |
-| kpc_cfg_read | 1,856 | 3,199 | +732.08 / +35.29 | +1088.61 / +26.87 | pass |
+| Unit | Size | Cells synthesized | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
+| --- | --- | ---: | ---: | --- | --- | --- |
+| kpc_droop_fe | reduced | 793 | 1,079 | +991.30 / +21.12 | +1240.75 / +25.08 | pass |
+| kpc_droop_resp | reduced | 1,184 | 1,581 | +827.74 / +30.40 | +1376.43 / +18.92 | pass |
+| kpc_ramp_lim | reduced | 946 | 1,170 | +1057.24 / +44.74 | +1538.61 / +30.53 | pass |
+| kpc_therm | reduced | 1,548 | 2,035 | +1286.94 / +21.36 | +1646.07 / +8.00 | pass |
+| kpc_dvfs_seq | reduced | 6,504 | 7,712 | +303.81 / +31.33 | +1050.60 / +18.80 | pass |
+| kpc_cur_lim_sock | reduced | 2,416 | 2,782 | +109.77 / +18.00 | +1107.77 / +6.24 | pass |
+| kpc_cur_lim_rail | reduced | 8,160 | 8,649 | +735.05 / +42.72 | +1168.49 / +16.27 | pass |
+| kpc_cur_lim_sust | reduced, ring on flops | 19,911 | 20,755 | +412.81 / +29.46 | +1254.61 / +9.49 | pass |
+| kpc_cur_lim_sust | full, ring macro | 18,137 | 21,033 and the macro | +348.40 / +20.78 | +1213.24 / +6.19 | pass |
+| kpc_pi | reduced | 6,025 | 6,616 | +347.73 / +25.93 | +1223.70 / +19.24 | pass |
+| kpc_alloc | reduced | 18,369 | 22,228 | +508.13 / +18.44 | +1303.03 / +1.71 | pass |
+| kpc_pwr_est | reduced | 25,183 | 29,770 | +728.01 / +33.85 | +1591.00 / +8.58 | pass |
+| kpc_telem | reduced | 23,657 | 23,835 | +622.07 / +20.61 | +1299.74 / +17.89 | pass, on an earlier synthesis of the same RTL (see below) |
+| kpc_cfg_axi | reduced | 540 | 978 | +1137.65 / +21.61 | +1285.62 / +18.35 | pass |
+| kpc_cfg_decode | reduced | 138 | 207 | +1053.84 / +120.44 | +1269.87 / +73.12 | pass |
+| kpc_cfg_regs | reduced | 5,515 | 7,616 | +646.34 / +34.30 | +1080.30 / +13.41 | pass |
+| kpc_cfg_tables | reduced | 17,848 | 23,587 | +476.95 / +20.97 | +946.33 / +21.31 | pass |
+| kpc_cfg_read | reduced | 1,867 | 3,209 | +723.65 / +43.55 | +1098.27 / +26.99 | pass |
 
-11 of 17 units pass: all nets routed, no router DRC violation and no
-negative slack at either corner, read by `syn/pnr_check.py`. None failed a
-check. The units without a result were still routing when the run was
-stopped, or were stopped by the machine's memory limit while test runs
-shared it; their best figures are the slacks after clock-tree synthesis.
+In the full-size layout of the sustained-limit unit the worst paths of the
+macro are +834.02 ps of setup from its read port and +92.17 ps of hold into
+it at WC, and +1584.28 ps and +6.19 ps at BC. These macro figures were read
+again from the routed design after the report script's macro query was
+corrected; the layout itself was not repeated.
 
-The reduced top's synthesized netlist of the current RTL passes `make gate`
+The pass results are read by `syn/pnr_check.py`: every net routed, no router
+DRC violation, and no negative setup or hold slack at WC and BC. The units
+were laid out in several batches from one config and SDC. Each unit's
+netlist was cut from a synthesis of the layout top, and the cut was compared
+file by file with the one from the synthesis of the released RTL. All units
+match except two whose RTL did not change: the final synthesis maps
+`kpc_therm` to 1,548 cells and `kpc_telem` to 23,585, where the earlier
+synthesis gave 1,446 and 23,657, because the technology mapping depends on
+the rest of the top. `kpc_therm` was laid out again from the final netlist
+(the row above). `kpc_telem` was not: its layout of 78 minutes did not fit
+in the time left, so its row is the layout of the earlier netlist.
+
+The reduced top's synthesized netlist of the released RTL passes `make gate`
 (0 cycles with an unknown control output in the 200 cycles after a reset
 from X) and `make gate-smoke` (identification and register reads, stretch
 level 3 within 3 cycles of the droop code, dispatch held at 15 in the reset
-stretch action). It also passes `make gate-throttle`: the throttle action written to MODE
-takes effect at the first period boundary, where a level 0 limit of 14
-reaches every dispatch port at edge 40,004 after reset, the edge the
-specification gives. A droop on core 0 then limits its dispatch to 3, and
-that of core 1 to 11 by propagation, within 4 cycles with every stretch
-output at 0, and the release raises core 0 to 7, 11 and 14 one hold time (64
-cycles) apart. No control output is unknown in any of the 40,330 cycles. The
-three runs took 47 s, 62 s and 4,605 s of simulation on the shared machine.
+stretch action), in 34 s and 47 s of simulation. `make gate-throttle` (40,330
+cycles, about 80 CPU-minutes) was not run on this netlist. It passed on the
+netlist of the earlier RTL, where the throttle action written to MODE took
+effect at the first period boundary with a level 0 limit of 14 at every
+dispatch port at edge 40,004, and a droop on core 0 limited its dispatch to
+3, and that of core 1 to 11 by propagation, within 4 cycles.
 
 ## Release status
 
-This is not release 1.0. Every feature is built, lint, test, elab, coverage,
-formal and mutants pass in CI, `make gate`, `make gate-smoke` and `make
-gate-throttle` pass, and no known data corruption or hang is open. A release
-also needs `make pnr` to pass on every unit and `make synth` on the current
-RTL. 11 of 17 units are laid out clean, and the first known issue
-lists the others.
+This is not release 1.0. Every feature is built, and lint, test, elab,
+coverage, formal and mutants pass in CI. No known data corruption or hang is
+open. Two release checks are not met on the released RTL: `make synth` misses
+400 MHz by 274.8 ps on one path, from the platform current limit input to
+the socket flag, and the layout of `kpc_telem` was made from an earlier
+synthesis of the same RTL, not from the released netlist (first two known
+issues). Every other unit, and the sustained-limit unit at full size with
+its ring macro, passes `make pnr` or `make pnr-full` on the released RTL.
 
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-- `make pnr` does not pass. 11 of 17 units of the layout top are
-  laid out clean at both corners. `kpc_cur_lim_rail`, `kpc_cur_lim_sust`, `kpc_alloc`, `kpc_pwr_est`, `kpc_telem` and `kpc_cfg_tables` have no result: their runs were
-  still in detailed route when they were stopped, or were stopped
-  by the machine's memory limit while test runs shared it (the flow routes
-  about 30,000 cells an hour here). None failed a check, and after
-  clock-tree synthesis each had at least +346 ps of setup and +5.1 ps of
-  hold slack (see Layout). `make synth` was not rerun on the current RTL.
-- The whole of `.ci/run` is estimated at 80 to 105 minutes on a 2-core
-  machine, against a target of under an hour. No run pinned to 2 cores was
-  made. The lower figure comes from CPU times measured stage by stage on a
-  lightly loaded machine, the upper from the 12,567 CPU-seconds of the last
-  full run, which shared the machine with layout jobs. The mutant stage is
-  the largest part (7,726 CPU-seconds in that run): a top-level mutant row
-  whose fault changes the model's variables still rebuilds the whole
-  testbench, and each unit row rebuilds its unit testbench at every size.
-- The socket check throttles every domain when the early records of a window
-  rise by more than the rest of the window. From the eighth record on, a rise
-  of a quarter of the headroom to the platform limit is enough, 16,384 units
-  (256 A) at a limit of 65535 and a base of 0. No test measures how often
-  this happens under realistic traffic.
-- Until the first voltage acknowledge, and for as long as DVFS stays off, the
-  rail check takes the voltage as 1.275 V (code 255). It therefore
-  underestimates the current of a rail that boots lower unless PEAK_LIMIT is
-  lowered by the ratio of the boot voltage to 1.275 V.
-- The sustained cap is set once per bucket. After the domain voltage falls
-  within a bucket, the cap can lie above the new limit power for the rest of
-  the bucket, so the rail can draw above its sustained current until the next
-  bucket. The ring counts that current and lowers the following allowances.
-- The design is 391,797 cells, about four times the architecture's estimate
-  of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work of
-  this release was offset by the review fixes; see Area. The figure predates
-  the socket projection and the sustained-limit power refresh, and `make
-  synth` was not rerun after them.
+- `make synth` fails at full size: -274.8 ps worst setup slack, on the one
+  path from `plat_cur_limit_i` to the socket flag, whose compare of the
+  per-domain socket projection with the limit follows the input port's
+  500 ps delay in the same cycle (depth 48). The next worst path, from the
+  rail pipeline to the socket projection sum, has +116.6 ps. The reduced
+  layout of `kpc_cur_lim_sock` passes with +109.77 ps because its sums are
+  over one domain. The fix is a register on the platform limit in the socket
+  check, which moves the cycle in which the limit is read from 3 to 2 and
+  so needs the specification and the independent models to follow.
+- `kpc_telem` is laid out clean (+622.07 ps setup, +17.89 ps hold worst)
+  from a synthesis of the layout top before the socket rework. Its RTL is
+  the same as released, but the synthesis of the released top maps it to
+  23,585 cells instead of 23,657, and that netlist was not laid out. The 16
+  other units pass `make pnr` on the released netlist.
+- The socket projection still lets one pair of consecutive windows exceed
+  the platform limit in `slow_peak_current` at seeds 9, 16 and 24 (seeds 1
+  to 8 pass), in the first windows of the socket phase. The earlier
+  projection had the same pairs and one more (seed 10). The three seeds are
+  in the test list as known failures.
+- A domain whose rail flag is 1 when its check voltage reaches code 0 stays
+  throttled, because no evaluation at code 0 clears the flag and the peak
+  throttle holds back the raise that would leave code 0. It needs a V/F
+  table or BOOT_VCODE entry of 0 (found by `ind_lim_vcode0`, which checks it
+  as specified).
+- The design is 399,460 cells, about four times the architecture's estimate
+  of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work
+  was offset by the review fixes; see Area.
 - The telemetry counter array (exactly 4,096 bits) is on flops at every size,
   about 21,000 cells, because `kpc_ram_sp` maps only arrays over 4,096 bits
-  to a macro. The layout size has one domain, so no layout places the
-  sustained-ring macro.
+  to a macro.
+- The mutant table has 29 rows in use: M10 left it because it does not
+  build, and M11 because its line is gone from the sustained-limit unit. No
+  new draw was made to bring the table back to 30 rows.
+- `.ci/run` has not been measured pinned to 2 cores (`taskset -c 0,1`). Its
+  4,843 CPU-seconds on 8 cores put it at about 45 minutes there, against a
+  target of under 60.
 - Mutant M21 is waived (reason in `dv/mutants/waivers.txt`). It is
   equivalent in Verilator only, because Verilator maps an out-of-range write
   onto element 0. M15 is proved equivalent at 4 partitions by 4 cores, where
@@ -378,11 +397,15 @@ missed target or a weakness found by a test, a probe or reasoning.
   sequencer, droop path and estimator were written with their models by the
   designers of those units. The `ind_` top-level tests check the estimator,
   the PI loops with the budget guard, the sequencer's decision rules, the
-  droop path, ramp limiter, thermal unit and current limits against
-  independent cycle models. Not checked independently: a budget-guard cap of
-  0, the droop event counter, a reset during an active droop, strobes during
-  reset, buckets shorter than 312 cycles, an idle window with a dispatch limit
-  of 0, voltage code 0, a capping-off strobe or an allocation that ends while
-  the PI loops are busy.
+  droop path and its event counters, resets during droops and strobes, the
+  ramp limiter, the thermal unit and the current limits against independent
+  cycle models. Not checked independently: the wrap of a droop event counter
+  at 2^32, the domain thermal and peak-throttle residency counters, and any
+  timebase other than the reset one in the droop counter check. A guard cap
+  of 0 never leaves the PI unit (its lowest cap is 1), so a cap of 0 is
+  checked only at the ramp limiter's input, by a force in the testbench.
+- `ind_seq_rules` at seed 1 depends on the order in which the random initial
+  values are drawn: a testbench built with its loops rolled draws them in
+  another order, and then no handshake reaches the timeout in that run.
 - The current-limit unit testbench repeats the set-up of its directed cases
   instead of sharing one helper.
