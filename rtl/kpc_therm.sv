@@ -13,6 +13,7 @@ module kpc_therm
     input  temp_t        [Cfg.NumSensors-1:0] sensor_i,
     input  logic                              prochot_ni,
     input  pwr_core_t    [  Cfg.NumCores-1:0] core_est_i,
+    input  pwr_core_t    [  Cfg.NumCores-1:0] core_leak_i,
     output temp_t        [Cfg.NumSensors-1:0] temp_o,
     output logic         [Cfg.NumSensors-1:0] warn_o,
     output logic         [Cfg.NumSensors-1:0] trip_o,
@@ -73,7 +74,9 @@ module kpc_therm
   // Only the bucket strobe is used
   assign unused_tick = tick_i.window ^ tick_i.period;
 
-  // Step through the sensors, one per cycle
+  // Step through the sensors, one per cycle. Take the dynamic part of the
+  // estimate, because its leakage part follows this sensor's own screened code
+  // and jumps to the fault code's leakage while the sensor is faulted.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_q         <= '0;
@@ -94,7 +97,7 @@ module kpc_therm
       s1_trip_thr_q <= sensor_regs_i[ptr_q].trip;
       s1_mask_q     <= sensor_regs_i[ptr_q].mask;
       s1_pend_q     <= pend_q[ptr_q];
-      s1_pwr_q      <= core_est_i[ptr_q];
+      s1_pwr_q      <= core_est_i[ptr_q] - core_leak_i[ptr_q];
     end
   end
 
@@ -220,6 +223,10 @@ module kpc_therm
 
   a_ptr_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unsigned'(int'(ptr_q)) < NS);
+
+  a_leak_in_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_leak_i[ptr_q] <= core_est_i[ptr_q])
+  else $error("kpc_therm: leakage above the total estimate");
 
   a_masked_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

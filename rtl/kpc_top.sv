@@ -299,6 +299,7 @@ module kpc_top
       .sensor_i     (sensor_i),
       .prochot_ni   (prochot_ni),
       .core_est_i   (core_est),
+      .core_leak_i  (core_leak),
       .temp_o       (temp),
       .warn_o       (warn),
       .trip_o       (trip),

@@ -362,7 +362,7 @@ Global block
      - RW
      - 0x08000010
      - Stuck-sensor rule: buckets without a code change (16) and the core
-       power movement (2 W).
+       dynamic power movement (2 W).
    * - 0x068
      - PEAK_HYST
      - [15:0] PEAK_HYST

@@ -47,6 +47,10 @@ Ports
      - in
      - Latest total power estimate of core ``c`` (2^-10 W), used by the
        stuck-sensor rule.
+   * - ``core_leak_i[c]``
+     - in
+     - Leakage part of ``core_est_i[c]`` (2^-10 W), used by the
+       stuck-sensor rule.
    * - ``temp_o[i]``
      - out
      - Screened code of sensor ``i`` for the leakage table. Reset 0.
@@ -74,7 +78,7 @@ One sensor is screened per cycle. A pointer steps through sensors 0 to 31
 and wraps, one step per cycle from reset, so every sensor is screened once
 every 32 cycles (12.5 times per 400-cycle window). When sensor ``i`` is
 screened in cycle ``t``, the unit samples ``sensor_i[i]``, the sensor's
-registers, its bucket-pending bit and ``core_est_i[i]`` in cycle ``t`` and
+registers, its bucket-pending bit, ``core_est_i[i]`` and ``core_leak_i[i]`` in cycle ``t`` and
 the global fields in cycle ``t+1``. The sensor's flags and ``temp_o[i]``
 show the result from cycle ``t+2``. The pointer is at sensor 0 in the first
 cycle after reset, so sensor ``i`` is screened in cycles ``t`` with
@@ -145,7 +149,7 @@ Stuck sensor rule
 
 A flat code under flat power is a steady state and not a fault. A sensor is
 stuck only if its code has stayed the same for ``stuck_buckets`` buckets
-counted from the moment its core's power first moved by more than
+counted from the moment its core's dynamic power first moved by more than
 ``stuck_delta`` away from the power at the last code change. A code that
 sat still through a long idle period is therefore not faulted at the first
 load step, because the silicon gets the full count of buckets to warm. Each
@@ -154,8 +158,8 @@ an 8-bit age ``A`` in buckets and a bucket-pending bit. A bucket strobe
 (``tick_i.bucket``) in cycle ``b`` sets the pending bit of every sensor. A
 screening in cycle ``t`` consumes the pending bit that was set before cycle
 ``t``. A strobe in the screening cycle itself stays pending for the next
-screening. With ``x`` the code and ``p = core_est_i[i]`` sampled at the
-screening:
+screening. With ``x`` the code and ``p = core_est_i[i] - core_leak_i[i]``,
+the dynamic power of the core, sampled at the screening:
 
 .. list-table::
    :header-rows: 1
@@ -171,6 +175,13 @@ screening:
    * - ``x == K``, ``M = 1``
      - ``A = min(A + pending, 255)``. Stuck is set when ``stuck_buckets``
        is not 0 and the new ``A >= stuck_buckets``
+
+The rule leaves the leakage out because the leakage estimate is taken from
+this sensor's own screened code, and from ``12'hFFF`` while the sensor is
+faulted. A total that included it would move whenever the sensor's own
+fault began or ended, although the core's power did not, and after a short
+out-of-range reading a healthy sensor in a thermal steady state would be
+declared stuck and hold its domain at the floor ratio.
 
 Once set, stuck holds until the code changes, also when the power returns
 to ``Q``. The fault therefore comes at the screening that consumes the

@@ -13,6 +13,7 @@ typedef struct {
   glob_regs_t                 glob;
   est_rec_t                   est;
   pwr_core_t                  core_est[MaxCores];
+  pwr_core_t                  core_leak[MaxCores];
   dom_state_t                 dom_state[MaxDomains];
   logic      [MaxDomains-1:0] peak_thr;
   logic      [MaxDomains-1:0] pi_peak_thr;
@@ -46,6 +47,7 @@ class ind_capture;
       r.glob = p.glob;
       r.est = p.est;
       foreach (r.core_est[c]) r.core_est[c] = p.core_est[c];
+      foreach (r.core_leak[c]) r.core_leak[c] = p.core_leak[c];
       foreach (r.dom_state[d]) r.dom_state[d] = p.dom_state[d];
       r.peak_thr = p.seq_peak_thr;
       r.pi_peak_thr = p.pi_peak_thr;

@@ -227,7 +227,7 @@ class ind_therm_model extends kpc_ref_model;
     open_screen.sensor = ptr;
     open_screen.code = s.sensor[ptr];
     open_screen.sreg = regs.get(sensor_addr(ptr));
-    open_screen.pwr = r.core_est[ptr];
+    open_screen.pwr = r.core_est[ptr] - r.core_leak[ptr];
     open_screen.bucket = pend[ptr];
     pend[ptr] = 1'b0;
     if (r.tick.bucket) foreach (pend[i]) pend[i] = 1'b1;

@@ -46,6 +46,7 @@
 `endif
 // Review cases
 `KPC_TEST(slow_stuck_step)
+`KPC_TEST(slow_hang_leak_fault)
 `KPC_TEST(kpc_idle_wake)
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(pwr_guard_release)

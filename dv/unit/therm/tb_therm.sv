@@ -14,6 +14,7 @@ module tb_therm;
   temp_t        [NS-1:0]          sensor;
   logic                           prochot_n;
   pwr_core_t    [Cfg.NumCores-1:0] core_est;
+  pwr_core_t    [Cfg.NumCores-1:0] core_leak;
   temp_t        [NS-1:0]          temp;
   logic         [NS-1:0]          warn;
   logic         [NS-1:0]          trip;
@@ -33,6 +34,7 @@ module tb_therm;
       .sensor_i     (sensor),
       .prochot_ni   (prochot_n),
       .core_est_i   (core_est),
+      .core_leak_i  (core_leak),
       .temp_o       (temp),
       .warn_o       (warn),
       .trip_o       (trip),
@@ -94,7 +96,9 @@ module tb_therm;
       sensor_regs[i].warn = temp_t'(in.warn_thr[i]);
       sensor_regs[i].trip = temp_t'(in.trip_thr[i]);
       sensor_regs[i].mask = in.mask[i];
-      core_est[i] = pwr_core_t'(in.pwr[i]);
+      // Add random leakage on top, which the stuck rule must not see
+      core_leak[i] = pwr_core_t'($urandom_range(0, 65535 - (in.pwr[i] & 16'hFFFF)));
+      core_est[i] = pwr_core_t'(in.pwr[i]) + core_leak[i];
     end
   endtask
 
