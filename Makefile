@@ -25,7 +25,7 @@ VERILATOR_SIM_FLAGS += -F $(COV_F)
 endif
 export COVERAGE
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-full gate gate-smoke gate-throttle formal mutants test test-header test-unit test-ref test-top test-models tb tb-plain coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-netlists pnr-full gate gate-smoke gate-throttle formal mutants test test-header test-unit test-ref test-top test-models tb tb-plain coverage coverage-report clean
 
 all: lint test elab
 
@@ -121,13 +121,18 @@ mutants:
 synth:
 	NUM_CORES=$(JOBS) bash syn/synth.sh $(BUILD)/synth
 
-## pnr: layout of the reduced top's units with the OpenROAD flow, checked at WC and BC
-## PNR_CORES threads per unit, PNR_JOBS units at a time
+## pnr: layout of the reduced top's units with the OpenROAD flow, checked at WC and BC,
+## each unit synthesized on its own from its part of the elaborated top
+## pnr-netlists: the units' synthesis only, netlists and SHA-256 in $(BUILD)/pnr/netlists
+## PNR_CORES threads per unit, PNR_JOBS units at a time, KPC_PNR_UNITS to choose units
 PNR_CORES ?= 2
 PNR_JOBS  ?= 4
 
 pnr:
 	NUM_CORES=$(PNR_CORES) KPC_PNR_JOBS=$(PNR_JOBS) bash syn/pnr.sh $(BUILD)/pnr
+
+pnr-netlists:
+	KPC_FLOW_TARGET=synth-units KPC_PNR_JOBS=$(PNR_JOBS) bash syn/pnr.sh $(BUILD)/pnr
 
 ## pnr-full: the sustained-limit unit at full size, its ring on the RAM macro
 pnr-full:

@@ -39,11 +39,8 @@ if [ -n "$(git -C "$root" status --porcelain -- rtl syn 2>/dev/null)" ]; then
 fi
 echo "pnr: sources at $revision"
 
-# Synthesize the whole reduced top once, keeping the units as modules
-if [ -n "${KPC_PNR_NETLIST:-}" ]; then
-  echo "pnr: using the synthesized netlist $KPC_PNR_NETLIST"
-  cp "$KPC_PNR_NETLIST" "$netlist"
-else
+# Synthesize the whole reduced top for the gate-level tests
+if [ "$flow_target" = synth ]; then
   echo "pnr: synthesizing kpc_top_pnr on $num_cores cores, log in $out/synth.log"
   start=$(date +%s)
   if ! (cd "$synth_dir" && "${flow_make[@]}" synth) > "$out/synth.log" 2>&1; then
@@ -54,36 +51,46 @@ else
   echo "pnr: synthesis finished in $(($(date +%s) - start)) s"
   cp "$synth_dir/results/asap7/kpc/base/1_2_yosys.v" "$netlist"
   grep -E "cells$" "$synth_dir/reports/asap7/kpc/base/synth_stat.txt" | tail -n 1
-fi
-if [ "$flow_target" = synth ]; then
   echo "pnr: netlist in $netlist"
   exit 0
 fi
 
-# Cut every unit out of the top in one pass, since one Yosys run per unit
-# would read the whole netlist once each, at the same time
-echo "pnr: cutting ${#units[@]} units out of the top"
-rm -rf "$out/cut"
-mkdir -p "$out/cut"
-{
-  echo "read_verilog $netlist"
-  echo "design -save top"
-  for unit in "${units[@]}"; do
-    # The first instance stands for a unit that the top repeats
-    module=$(grep -o "^module \\\\$unit\\\$[^ ]*" "$netlist" | sed 's/^module \\//' | sort | head -n 1)
-    if [ -z "$module" ]; then
-      echo "pnr: FAILED, no module $unit in $netlist" >&2
-      exit 1
-    fi
-    echo "design -load top"
-    echo "hierarchy -top \\$module"
-    echo "rename \\$module $unit"
-    echo "write_verilog -noattr $out/cut/$unit.v"
-  done
-} > "$out/cut/cut.ys"
-if ! yosys -q -l "$out/cut/cut.log" -s "$out/cut/cut.ys" > /dev/null 2>&1; then
-  echo "pnr: FAILED, yosys could not cut the units out, see $out/cut/cut.log"
+# Elaborate the top once and synthesize every unit on its own from its part
+# of it, so that a unit's netlist changes only with its own RTL and the package
+echo "pnr: elaborating kpc_top_pnr, log in $out/elaborate.log"
+if ! (cd "$synth_dir" && "${flow_make[@]}" SYNTH_REPEATABLE_BUILD=1 do-yosys-canonicalize) \
+  > "$out/elaborate.log" 2>&1; then
+  echo "pnr: FAILED, elaboration stopped"
+  tail -n 30 "$out/elaborate.log"
   exit 1
+fi
+echo "pnr: synthesizing ${#units[@]} units, $jobs at a time"
+rm -rf "$out/netlists" "$out/synth_units"
+printf "%s\n" "${units[@]}" | xargs -P "$jobs" -I{} bash "$root/syn/synth_unit.sh" "$out" {} || true
+failed=()
+for unit in "${units[@]}"; do
+  if ! grep -q "PASSED" "$out/synth_units/$unit/status.log" 2>/dev/null; then
+    failed+=("$unit")
+  fi
+done
+if [ ${#failed[@]} -ne 0 ]; then
+  echo "pnr: FAILED, synthesis of ${#failed[@]} of ${#units[@]} units: ${failed[*]}"
+  exit 1
+fi
+
+# List every netlist with its cells, time and SHA-256
+summary=$out/netlists/summary.txt
+{
+  echo "Kaimai-PCC unit netlists, sources at $revision"
+  printf "%-18s %7s %5s  %s\n" unit cells s sha256
+  for unit in "${units[@]}"; do
+    printf "%-18s %7s %5s  %s\n" "$unit" $(cat "$out/synth_units/$unit/result.txt")
+  done
+} > "$summary"
+echo "pnr: netlists in $out/netlists"
+cat "$summary"
+if [ "$flow_target" = synth-units ]; then
+  exit 0
 fi
 
 # Lay out each unit from the same configuration and constraints, KPC_PNR_JOBS

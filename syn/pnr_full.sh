@@ -17,8 +17,8 @@ flow_make=(make -f "$FLOW_HOME/Makefile" --no-print-directory
 
 # Copy the sources so that edits in progress do not reach the run
 echo "pnr full $unit: copying rtl/ to $snapshot"
-rm -rf "$snapshot" "$synth_dir" "$out/cut" "$out/units/$unit"
-mkdir -p "$synth_dir" "$out/cut"
+rm -rf "$snapshot" "$synth_dir" "$out/netlists" "$out/units/$unit"
+mkdir -p "$synth_dir" "$out/netlists"
 cp -r "$root/rtl" "$snapshot"
 revision=$(git -C "$root" rev-parse --short HEAD 2>/dev/null || echo unknown)
 if [ -n "$(git -C "$root" status --porcelain -- rtl syn 2>/dev/null)" ]; then
@@ -35,7 +35,7 @@ if ! (cd "$synth_dir" && "${flow_make[@]}" synth) > "$out/synth.log" 2>&1; then
   exit 1
 fi
 echo "pnr full $unit: synthesis finished in $(($(date +%s) - start)) s"
-cp "$synth_dir/results/asap7/kpc/base/1_2_yosys.v" "$out/cut/$unit.v"
+cp "$synth_dir/results/asap7/kpc/base/1_2_yosys.v" "$out/netlists/$unit.v"
 grep -E "cells$" "$synth_dir/reports/asap7/kpc/base/synth_stat.txt" | tail -n 1
 
 # Lay it out with the same configuration, constraints and checks as the units
@@ -47,7 +47,7 @@ if ! grep -q "PASSED" "$check" 2>/dev/null; then
 fi
 
 # Every RAM macro of the netlist must be placed and timed
-macros=$(grep -c "fakeram" "$out/cut/$unit.v" || true)
+macros=$(grep -c "fakeram" "$out/netlists/$unit.v" || true)
 placed=$(grep -c "macro .* placed" "$check" || true)
 echo "pnr full $unit: $macros macro instance lines in the netlist, $placed macros placed and timed"
 if [ "$placed" -eq 0 ] && [ "$macros" -ne 0 ]; then

@@ -24,12 +24,13 @@ stop() {
   exit 1
 }
 
-# Take the unit as pnr.sh cut it out of the synthesized top
-cut=$out/cut/$unit.v
-if [ ! -s "$cut" ]; then
-  stop "no netlist $cut, which pnr.sh cuts out of the top"
+# Take the unit's netlist and name it in the check log
+netlist=$out/netlists/$unit.v
+if [ ! -s "$netlist" ]; then
+  stop "no netlist $netlist"
 fi
-cp "$cut" "$dir/$unit.v"
+cp "$netlist" "$dir/$unit.v"
+echo "pnr $unit: netlist sha256 $(sha256sum "$dir/$unit.v" | cut -d ' ' -f 1)" > "$check_log"
 
 # Floorplan to final report
 echo "pnr $unit: running the flow on $num_cores cores, log in $dir/flow.log"
@@ -51,5 +52,5 @@ if ! (cd "$flow_dir" && "${flow_make[@]}" run RUN_SCRIPT="$root/syn/pnr_corners.
 fi
 
 # Check routing, DRC and timing at both corners
-python3 "$root/syn/pnr_check.py" "$flow_dir" 2>&1 | sed "s/^pnr_check:/pnr $unit:/" | tee "$check_log"
+python3 "$root/syn/pnr_check.py" "$flow_dir" 2>&1 | sed "s/^pnr_check:/pnr $unit:/" | tee -a "$check_log"
 exit "${PIPESTATUS[0]}"
