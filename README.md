@@ -239,17 +239,16 @@ voltage), about four times the architecture's estimate of 100,000. What stays la
 
 The whole top at its smallest legal size (2 cores, 1 domain, 1 partition, 1
 event, `syn/kpc_top_pnr.sv`) synthesizes to about 141,000 cells, far beyond
-the 30,000 cells that the flow routes in an hour here, so `make pnr`
-synthesizes that top once and lays out each of its 17 units on its own from
-one config and one SDC, several at a time. The configuration unit and the
-current limiter dissolve into the top in synthesis and are laid out as their
-parts. Setup checks carry 50 ps of clock uncertainty and hold checks 20 ps,
-since hold compares an edge with itself and jitter drops out. Hold is
-repaired to a 5 ps margin. A combinational unit (`kpc_cfg_decode`) is timed
-against a virtual clock of the same period, and the register read path and
-the estimator, which take whole tables in at their ports, get dies sized for
-their pins. Paths between units are timed only through each unit's port
-delays, a fifth of the period on each side.
+the 30,000 cells that the flow routes in an hour here, so `make pnr` lays
+out each of its 17 units on its own from one config and one SDC, several at
+a time. The configuration unit and the current limiter are thin and are laid
+out as their parts. Setup checks carry 50 ps of clock uncertainty and hold
+checks 20 ps, since hold compares an edge with itself and jitter drops out.
+Hold is repaired to a 5 ps margin. A combinational unit (`kpc_cfg_decode`)
+is timed against a virtual clock of the same period, and the register read
+path and the estimator, which take whole tables in at their ports, get dies
+sized for their pins. Paths between units are timed only through each unit's
+port delays, a fifth of the period on each side.
 
 Every unit is laid out at the reduced size, because that is the size at
 which the units of one top fit the flow and the machine (a detailed route
@@ -291,15 +290,26 @@ corrected; the layout itself was not repeated.
 
 The pass results are read by `syn/pnr_check.py`: every net routed, no router
 DRC violation, and no negative setup or hold slack at WC and BC. The units
-were laid out in several batches from one config and SDC. Each unit's
-netlist was cut from a synthesis of the layout top, and the cut was compared
-file by file with the one from the synthesis of the released RTL. All units
-match except two whose RTL did not change: the final synthesis maps
-`kpc_therm` to 1,548 cells and `kpc_telem` to 23,585, where the earlier
-synthesis gave 1,446 and 23,657, because the technology mapping depends on
-the rest of the top. `kpc_therm` was laid out again from the final netlist
-(the row above). `kpc_telem` was not: its layout of 78 minutes did not fit
-in the time left, so its row is the layout of the earlier netlist.
+were laid out in several batches from one config and SDC.
+
+Each unit is synthesized on its own. The flow elaborates the layout top
+once, and each unit, with the modules below it at the size that the top
+gives them, is taken out of that elaboration and mapped by the flow's
+synthesis step as a top of its own. The private names that elaboration
+numbers across the whole top are numbered again within the unit and the
+source locations are dropped, so a unit's netlist changes only with its own
+RTL, the package and the flow. Two runs from scratch gave byte-identical
+netlists for all 17 units, and a logic change in `kpc_cur_lim_sock` changed
+its netlist and no other. `make pnr-netlists` runs this synthesis alone. The
+SHA-256 of each netlist is written to the unit's check log and, with its
+cells and synthesis time, to `pnr/netlists/summary.txt` in the build folder.
+
+The rows above were laid out from netlists cut out of one synthesis of the
+whole layout top, in which the mapping of a unit depended on the rest of the
+top. In the last of those syntheses `kpc_telem` mapped to 23,585 cells where
+an earlier one of the same RTL gave 23,657. Its row is the layout of the
+earlier netlist, since its layout of 78 minutes did not fit in the time
+left.
 
 The reduced top's synthesized netlist of the released RTL passes `make gate`
 (0 cycles with an unknown control output in the 200 cycles after a reset
