@@ -219,7 +219,8 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        back the fault cleared, and it repeated at every step.
      - The bucket count starts at the screening that sees the power move
        past the delta from the power at the last code change, and restarts
-       when the code changes. A stuck fault holds until the code changes.
+       when the code changes. A stuck fault holds until the code changes
+       or STUCK.BUCKETS is written to 0.
      - ``slow_stuck_step`` (healthy sensor never faulted, frozen sensor
        faulted after 10 buckets, held at 1 W and cleared by a code change),
        the load-step case of ``dv/unit/therm``, ``slow_stuck_sensor``,

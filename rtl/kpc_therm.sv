@@ -62,6 +62,7 @@ module kpc_therm
   logic                 moved_next;
   age_t                 age_next;
   pwr_core_t            pwr_move;
+  logic                 stuck_off;
   logic                 stuck_next;
   logic                 faulted;
   logic                 warn_next;
@@ -120,11 +121,14 @@ module kpc_therm
 
   assign moved = moved_q[s1_idx_q];
   assign moved_next = !changed && (moved || (pwr_move > glob_i.stuck_delta));
+  assign stuck_off = (glob_i.stuck_buckets == '0);
 
   // Count buckets only after the power has moved. A flat code under flat
   // power is a steady state, so the silicon gets the full count to respond.
+  // Hold the age at 0 while the rule is off, so that a rule turned on again
+  // starts a full count instead of faulting on buckets counted while off.
   always_comb begin
-    if (changed || !moved) begin
+    if (changed || !moved || stuck_off) begin
       age_next = '0;
     end else if (s1_pend_q && (age_q[s1_idx_q] != '1)) begin
       age_next = age_q[s1_idx_q] + 1'b1;
@@ -133,8 +137,9 @@ module kpc_therm
     end
   end
 
-  assign stuck_next = !changed && (stuck_q[s1_idx_q] || ((glob_i.stuck_buckets != '0)
-      && moved && (age_next >= glob_i.stuck_buckets)));
+  // Clear a stuck fault when the code changes or the rule is turned off
+  assign stuck_next = !changed && !stuck_off && (stuck_q[s1_idx_q] || (moved
+      && (age_next >= glob_i.stuck_buckets)));
   assign faulted = out_of_range || stuck_next;
 
   // Apply thresholds with hysteresis
@@ -231,6 +236,11 @@ module kpc_therm
   a_masked_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid_q && s1_mask_q |-> !warn_next && !trip_next && !fault_next);
+
+  a_stuck_off_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && stuck_off |-> !stuck_next && (age_next == '0))
+  else $error("kpc_therm: stuck state kept with the stuck rule off");
 
   for (genvar i = 0; i < NS; i++) begin : g_assert
     a_fault_is_hot :

@@ -362,7 +362,8 @@ Global block
      - RW
      - 0x08000010
      - Stuck-sensor rule: buckets without a code change (16) and the core
-       dynamic power movement (2 W).
+       dynamic power movement (2 W). BUCKETS = 0 turns the rule off and
+       clears a stuck fault at the sensor's next screening.
    * - 0x068
      - PEAK_HYST
      - [15:0] PEAK_HYST

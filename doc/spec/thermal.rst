@@ -136,7 +136,8 @@ the OR of the two conditions, and each is evaluated at every screening.
      - at the first screening with the code in range
    * - Stuck
      - stuck rule below
-     - at the first screening with a code different from the last code
+     - at the first screening with a code different from the last code, or
+       with ``stuck_buckets`` at 0
 
 A faulted sensor counts as above both thresholds. At a screening that finds
 the sensor faulted, its warn and trip flags are set and ``temp_o[i]`` is
@@ -176,6 +177,15 @@ the dynamic power of the core, sampled at the screening:
      - ``A = min(A + pending, 255)``. Stuck is set when ``stuck_buckets``
        is not 0 and the new ``A >= stuck_buckets``
 
+A ``stuck_buckets`` value of 0 turns the stuck rule off. At each screening
+with the rule off, ``K``, ``Q`` and ``M`` are updated as in the table, but
+``A`` is set to 0 and stuck is cleared whatever the code. Writing
+STUCK.BUCKETS to 0 therefore clears a stuck fault at the sensor's next
+screening, and its domain leaves the floor ratio unless another flag holds
+it there. When you turn the rule on again, the age starts from 0 at the
+first screening after the write, so a sensor that is still frozen after a
+power move is declared stuck after the full ``stuck_buckets`` buckets again.
+
 The rule leaves the leakage out because the leakage estimate is taken from
 this sensor's own screened code, and from ``12'hFFF`` while the sensor is
 faulted. A total that included it would move whenever the sensor's own
@@ -183,11 +193,11 @@ fault began or ended, although the core's power did not, and after a short
 out-of-range reading a healthy sensor in a thermal steady state would be
 declared stuck and hold its domain at the floor ratio.
 
-Once set, stuck holds until the code changes, also when the power returns
-to ``Q``. The fault therefore comes at the screening that consumes the
-``stuck_buckets``-th bucket strobe after the screening that saw the move,
-which is at least ``stuck_buckets - 1`` buckets and at most
-``stuck_buckets`` buckets and 64 cycles after the power moved. A ``stuck_buckets`` value of 0 turns the stuck rule off.
+Once set, stuck holds until the code changes or the rule is turned off,
+also when the power returns to ``Q``. The fault therefore comes at the
+screening that consumes the ``stuck_buckets``-th bucket strobe after the
+screening that saw the move, which is at least ``stuck_buckets - 1`` buckets
+and at most ``stuck_buckets`` buckets and 64 cycles after the power moved.
 The power is compared at the screenings only. The stuck state is tracked for
 masked sensors too, but a masked sensor never reports it.
 

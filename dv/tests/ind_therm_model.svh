@@ -55,6 +55,7 @@ class ind_therm_model extends kpc_ref_model;
   // Figures
   longint unsigned cycles = 0, screenings = 0, warn_sets = 0, trip_sets = 0, oor_sets = 0, stuck_sets = 0;
   longint unsigned masked_screens = 0, prochot_rises = 0, prochot_falls = 0, moves = 0, band_holds = 0;
+  longint unsigned stuck_off_clears = 0;
 
   function new(kpc_reg_ref regs);
     super.new("ind_therm_model");
@@ -136,6 +137,13 @@ class ind_therm_model extends kpc_ref_model;
         if (!stuck[i]) stuck_sets++;
         stuck[i] = 1'b1;
       end
+    end
+
+    // Rule off, age held at 0 and stuck cleared
+    if (g.stuck_buckets == 0) begin
+      age[i] = 0;
+      if (stuck[i]) stuck_off_clears++;
+      stuck[i] = 1'b0;
     end
 
     // Range
@@ -248,8 +256,9 @@ class ind_therm_model extends kpc_ref_model;
   virtual function void report();
     $display("%s: %0d checks, %0d errors, %0d cycles, %0d screenings (%0d masked)", name, checks, errors, cycles,
              screenings, masked_screens);
-    $display("%s: warn sets %0d, trip sets %0d, holds in the hysteresis band %0d, out-of-range sets %0d, power moves %0d, stuck sets %0d, PROCHOT rises %0d falls %0d",
-             name, warn_sets, trip_sets, band_holds, oor_sets, moves, stuck_sets, prochot_rises, prochot_falls);
+    $display("%s: warn sets %0d, trip sets %0d, holds in the hysteresis band %0d, out-of-range sets %0d, power moves %0d, stuck sets %0d, stuck cleared by the rule off %0d, PROCHOT rises %0d falls %0d",
+             name, warn_sets, trip_sets, band_holds, oor_sets, moves, stuck_sets, stuck_off_clears, prochot_rises,
+             prochot_falls);
   endfunction
 endclass
 

@@ -151,6 +151,20 @@ class ind_therm_screen extends ind_test_base;
         for (int s = 0; s < 16; s += 3) env.therm[s].force_code = env.therm[s].force_code + 1;
       run_for(1500, $sformatf("stuck round %0d", r));
     end
+
+    // Turn the rule off with stuck sensors, then on again while they stay frozen
+    begin
+      longint unsigned n = therm.stuck_off_clears;
+      progress("stuck rule off and on again, sensors 0 to 15 still frozen");
+      wr(RegStuck, (32'h200 << 16) | 0);
+      run_for(1000, "stuck rule off");
+      check(therm.stuck_off_clears > n, "no stuck fault was set when the rule was turned off");
+      wr(RegStuck, (32'h200 << 16) | 3);
+      for (int r = 0; r < 2; r++) begin
+        for (int c = 0; c < 8; c++) env.core[c].set_direct(0.2 + 0.6 * real'($urandom_range(0, 10)), 200);
+        run_for(1500, $sformatf("stuck rule on again, round %0d", r));
+      end
+    end
     for (int s = 0; s < 16; s++) frozen[s] = 1'b0;
     run_for(1000, "sensors moving again");
 

@@ -50,6 +50,7 @@
 `KPC_TEST(kpc_idle_wake)
 `ifdef KPC_PWR_PROBE
 `KPC_TEST(pwr_guard_release)
+`KPC_TEST(pwr_guard_room)
 `KPC_TEST(slow_sust_tenant)
 `KPC_TEST(pwr_idle_leak)
 `KPC_INCLUDED_TEST(pwr_idle_leak_unused)

@@ -135,6 +135,36 @@ class slow_stuck_sensor extends slow_test_base;
           env.cg[6].ratio_now
           ));
 
+    // Turning the rule off clears the stuck state of a still frozen sensor
+    progress("stuck rule off, sensor 13 still frozen");
+    t0 = env.vif.cycle;
+    wr(RegStuck, stuck_delta << 16);
+    expect_ratio(3, 20, t0, 36 + 2 * lock + 1000, "stuck rule off");
+    expect_flags(13, 0, 0, "stuck rule off");
+    env.wait_cycles(2 * bucket_cycles);
+    expect_flags(13, 0, 0, "stuck rule off for two buckets");
+    check(env.cg[3].ratio_now == 20, $sformatf(
+          "domain 3 at ratio %0d two buckets after the stuck rule was turned off, expected 20",
+          env.cg[3].ratio_now
+          ));
+
+    // Turning it on again starts a full count from the write
+    progress("stuck rule on again, sensor 13 still frozen");
+    t0 = env.vif.cycle;
+    wr(RegStuck, (stuck_delta << 16) | stuck_buckets);
+    env.wait_cycles((stuck_buckets - 1) * bucket_cycles - 500);
+    expect_flags(13, 0, 0, "sensor 13 frozen for less than the stuck count after the rule came on");
+    while (env.cg[3].ratio_now != 8 && env.vif.cycle - t0 < (stuck_buckets + 2) * bucket_cycles + floor_bound)
+      env.wait_cycles(1);
+    check(env.cg[3].ratio_now == 8, $sformatf(
+          "domain 3 not at the floor %0d cycles after the stuck rule came on again (ratio %0d)",
+          env.vif.cycle - t0,
+          env.cg[3].ratio_now
+          ));
+    expect_flags(13, 1, 1, "sensor 13 stuck again");
+    progress($sformatf("sensor 13 stuck again %0d cycles after the rule came on", env.vif.cycle - t0
+             ));
+
     // A code change clears the stuck state
     progress("sensor 13 moves again");
     t0 = env.vif.cycle;

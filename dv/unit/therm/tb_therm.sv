@@ -147,6 +147,7 @@ module tb_therm;
         if ($urandom_range(0, 49) == 0) in.pwr[i] = $urandom_range(0, 65535);
         if ($urandom_range(0, 3999) == 0) in.mask[i] = ~in.mask[i];
       end
+      if ($urandom_range(0, 2999) == 0) in.stuck_buckets = $urandom_range(0, 3);
       if (prochot_left > 0) begin
         prochot_left--;
         if (prochot_left == 0) in.prochot_n = ~in.prochot_n;
@@ -338,6 +339,46 @@ module tb_therm;
     in.stuck_buckets = 0;
   endtask
 
+  // Turn the stuck rule off with sensor 28 stuck, then on again. The fault
+  // clears at the next screening and the count starts again from the write.
+  task automatic directed_rule_off();
+    localparam int Frozen = 28;
+    $display("phase: directed stuck rule turned off and on");
+    in.stuck_buckets = 10;
+    in.stuck_delta = 2048;
+    in.pwr[Frozen] = 1024;
+    in.code[Frozen] = 950;
+    repeat (40) cycle_step();
+    in.pwr[Frozen] = 6144;
+    repeat (34) cycle_step();
+    for (int b = 1; b <= 10; b++) bucket_step();
+    if (!fault[Frozen] || !dom_floor[7]) fail("rule off: frozen sensor not stuck after 10 buckets");
+
+    // Rule off, fault gone at the next screening
+    in.stuck_buckets = 0;
+    repeat (34) cycle_step();
+    if (fault[Frozen] || trip[Frozen] || dom_floor[7] || temp[Frozen] != 12'd950)
+      fail("rule off: stuck fault kept after STUCK.BUCKETS was written to 0");
+    for (int b = 1; b <= 15; b++) begin
+      bucket_step();
+      if (fault[Frozen] || dom_floor[7]) fail($sformatf("rule off: stuck at bucket %0d with the rule off", b));
+    end
+
+    // Rule on again, a full count from the write
+    in.stuck_buckets = 10;
+    for (int b = 1; b <= 12; b++) begin
+      bucket_step();
+      if (b < 10 && fault[Frozen])
+        fail($sformatf("rule on again: stuck at bucket %0d of 10, buckets of the off time counted", b));
+      if (b >= 10 && (!fault[Frozen] || !dom_floor[7]))
+        fail($sformatf("rule on again: frozen sensor not stuck at bucket %0d", b));
+    end
+    in.code[Frozen] = 951;
+    repeat (34) cycle_step();
+    if (fault[Frozen]) fail("rule on again: stuck kept after a code change");
+    in.stuck_buckets = 0;
+  endtask
+
   initial begin
     model = new();
     in = new();
@@ -365,6 +406,7 @@ module tb_therm;
 
     directed();
     directed_load_step();
+    directed_rule_off();
     $display("progress: directed done, %0d errors", errors);
 
     for (int phase = 0; phase < 6; phase++) begin
@@ -384,11 +426,12 @@ module tb_therm;
     $display("coverage: warn set %0d clear %0d, trip set %0d clear %0d, hold %0d",
              model.n_warn_set, model.n_warn_clr, model.n_trip_set, model.n_trip_clr,
              model.n_hold);
-    $display("coverage: range %0d, stuck %0d, masked %0d, prochot changes %0d", model.n_range,
-             model.n_stuck, model.n_masked, model.n_prochot);
+    $display("coverage: range %0d, stuck %0d, stuck cleared by the rule off %0d, masked %0d, prochot changes %0d",
+             model.n_range, model.n_stuck, model.n_stuck_off, model.n_masked, model.n_prochot);
     if (model.n_warn_set == 0 || model.n_warn_clr == 0 || model.n_trip_set == 0 ||
         model.n_trip_clr == 0 || model.n_hold == 0 || model.n_range == 0 ||
-        model.n_stuck == 0 || model.n_masked == 0 || model.n_prochot < 4)
+        model.n_stuck == 0 || model.n_stuck_off == 0 || model.n_masked == 0 ||
+        model.n_prochot < 4)
       fail("a rule was never exercised");
 
     if (errors == 0) begin

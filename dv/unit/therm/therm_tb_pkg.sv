@@ -64,6 +64,7 @@ package therm_tb_pkg;
     int n_trip_clr;
     int n_range;
     int n_stuck;
+    int n_stuck_off;
     int n_masked;
     int n_hold;
     int n_prochot;
@@ -124,11 +125,13 @@ package therm_tb_pkg;
         move = (s1_pwr > ref_pwr[i]) ? s1_pwr - ref_pwr[i] : ref_pwr[i] - s1_pwr;
         // Buckets count from the screening after the one that saw the move
         moved_next = !changed && (moved[i] || move > in.stuck_delta);
-        if (changed || !moved[i]) age_next = 0;
+        // The rule off holds the age at 0 and clears a stuck fault
+        if (changed || !moved[i] || in.stuck_buckets == 0) age_next = 0;
         else if (s1_pend && age[i] != 255) age_next = age[i] + 1;
         else age_next = age[i];
-        stuck_next = !changed && (stuck[i] || (in.stuck_buckets != 0 &&
-            moved[i] && age_next >= in.stuck_buckets));
+        stuck_next = !changed && in.stuck_buckets != 0 && (stuck[i] ||
+            (moved[i] && age_next >= in.stuck_buckets));
+        if (stuck[i] && !stuck_next && !changed) n_stuck_off++;
         faulted = out_of_range || stuck_next;
         if (s1_mask) begin
           warn[i] = 0;
