@@ -230,11 +230,14 @@ module kpc_cur_lim_rail
   assign over  = CmpW'(s3_p25_q) > CmpW'(s3_limit_q) * CmpW'(CurScale);
   assign under = CmpW'(s3_p25_q) <= CmpW'(s3_release_q) * CmpW'(CurScale);
 
+  // A domain without a voltage carries no current, so code 0 clears
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       thr_q <= '0;
-    end else if (s3_valid_q && !s3_vzero_q) begin
-      if (over) begin
+    end else if (s3_valid_q) begin
+      if (s3_vzero_q) begin
+        thr_q[s3_dom_q] <= 1'b0;
+      end else if (over) begin
         thr_q[s3_dom_q] <= 1'b1;
       end else if (under) begin
         thr_q[s3_dom_q] <= 1'b0;
@@ -311,6 +314,11 @@ module kpc_cur_lim_rail
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && s2_vcode_q != '0 && dom_cur == '1 |->
       longint'(s2_p25_q) >= longint'(dom_cur) * CurScale * longint'(s2_vcode_q));
+
+  a_no_voltage_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_vzero_q |=> !thr_q[$past(
+      s3_dom_q
+  )]);
 
   a_current_no_voltage :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
