@@ -34,6 +34,7 @@ module kpc_cur_lim
   vcode_t   [ND-1:0] vcode;
   vcode_t   [ND-1:0] check_vcode;
   logic     [ND-1:0] rail_thr;
+  dom_idx_t          next_dom;
   logic              eval_valid;
   dom_idx_t          eval_dom;
   cur_t              eval_cur;
@@ -70,6 +71,7 @@ module kpc_cur_lim
       .peak_hyst_i     (glob_i.peak_hyst),
       .thr_o           (rail_thr),
       .check_vcode_o   (check_vcode),
+      .next_dom_o      (next_dom),
       .eval_valid_o    (eval_valid),
       .eval_dom_o      (eval_dom),
       .eval_cur_o      (eval_cur)
@@ -81,6 +83,7 @@ module kpc_cur_lim
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .window_i        (tick_i.window),
+      .next_dom_i      (next_dom),
       .eval_valid_i    (eval_valid),
       .eval_dom_i      (eval_dom),
       .eval_cur_i      (eval_cur),

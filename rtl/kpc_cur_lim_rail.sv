@@ -19,6 +19,7 @@ module kpc_cur_lim_rail
     input  cur_t                          peak_hyst_i,
     output logic     [Cfg.NumDomains-1:0] thr_o,
     output vcode_t   [Cfg.NumDomains-1:0] check_vcode_o,
+    output dom_idx_t                      next_dom_o,
     output logic                          eval_valid_o,
     output dom_idx_t                      eval_dom_o,
     output cur_t                          eval_cur_o
@@ -246,6 +247,7 @@ module kpc_cur_lim_rail
   end
 
   assign thr_o        = thr_q;
+  assign next_dom_o   = s2_dom_q;
   assign eval_valid_o = s3_valid_q;
   assign eval_dom_o   = s3_dom_q;
   assign eval_cur_o   = s3_cur_q;

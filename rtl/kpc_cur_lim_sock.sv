@@ -8,6 +8,7 @@ module kpc_cur_lim_sock
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          window_i,
+    input  dom_idx_t                      next_dom_i,
     input  logic                          eval_valid_i,
     input  dom_idx_t                      eval_dom_i,
     input  cur_t                          eval_cur_i,
@@ -58,7 +59,7 @@ module kpc_cur_lim_sock
   localparam int unsigned DomWeightW = unsigned'($clog2(DomScale * CPD + 1)) + 1;
   localparam int unsigned ExcessW = CurW + DomWeightW + 1;
   localparam int unsigned ExcessSumW = ExcessW + unsigned'($clog2(ND + 1));
-  localparam int unsigned DomProjW = SumW + DomWeightW + unsigned'($clog2(ND + 1)) + 2;
+  localparam int unsigned DomProjW = ExcessSumW + 2;
 
   typedef logic [SumW-1:0] sum_t;
   typedef logic [RecCountW-1:0] rec_count_t;
@@ -85,13 +86,20 @@ module kpc_cur_lim_sock
   localparam rec_count_t CountFull = rec_count_t'(NC);
   localparam rec_count_t CountMin = rec_count_t'(ProjMinRecords);
   localparam dom_count_t DomCountFull = dom_count_t'(CPD);
+  localparam dom_count_t DomCountMin = dom_count_t'(DomMinRecords);
+  // Records not yet seen at the first record of a window, for the socket projection
+  localparam int unsigned FirstUnseen = NC - ((ProjMinRecords > 1) ? ProjMinRecords : 1);
 
+  // Limits of the previous cycle
+  cur_t                       limit_q;
+  cur_t                       hyst_q;
+
+  // Latest domain currents, the window and the flag
   cur_t        [      ND-1:0] cur_q;
   sum_t                       sum_q;
   logic                       thr_q;
   logic        [WinDelay-1:0] win_dly_q;
   cur_t        [      ND-1:0] snap_q;
-  sum_t                       base_q;
   rec_count_t                 count_q;
   logic                       thr_seen_q;
   logic                       thr_last_q;
@@ -99,146 +107,233 @@ module kpc_cur_lim_sock
   excess_t     [      ND-1:0] excess_q;
   excess_sum_t                excess_sum_q;
 
-  sum_t                       sum_next;
+  // Operands of the evaluation in this cycle, formed in the cycle before
+  sum_t                       rest_q;
+  excess_sum_t                rest_excess_q;
+  sum_t                       base_q;
+  rec_count_t                 rec_count_q;
+  proj_t                      unseen_base_q;
+  dom_count_t                 dom_rec_q;
+  excess_t     [         1:0] base_weighted_q;
+
   sum_t                       release_lim;
   logic                       win_close;
-  sum_t                       base;
-  rec_count_t                 count_prev;
-  rec_count_t                 count;
-  rec_count_t                 count_proj;
-  proj_t                      base_s;
-  proj_t                      rise;
-  proj_t                      set_room;
-  proj_t                      release_room;
+  logic                       win_close_next;
   logic                       thr_seen;
   logic                       thr_last;
-  cur_t                       dom_base;
-  dom_count_t                 dom_count_prev;
-  dom_count_t                 dom_count;
-  dom_weight_t                dom_weight;
-  excess_t                    dom_rise;
-  excess_t                    dom_spread;
-  excess_t                    dom_floor;
+  sum_t                       sum_next;
+  rec_count_t                 count_prev;
+  rec_count_t                 proj_count;
+  proj_t                      rise;
+  proj_t                      set_room;
+  dom_count_t                 proj_rec;
+  excess_t     [       CPD:0] cur_excess_by_rec;
+  excess_t     [       CPD:0] cur_proj_by_rec;
+  excess_t                    cur_excess;
+  excess_t                    cur_proj;
+  excess_t                    cur_scaled;
+  excess_t                    base_weighted;
+  excess_t                    dom_excess;
+  logic                       dom_low;
   excess_t                    excess_new;
-  excess_t                    excess_prev;
-  excess_sum_t                excess_sum_prev;
   excess_sum_t                excess_sum_next;
-  dom_proj_t                  dom_proj;
-  dom_proj_t                  dom_set_lim;
-  dom_proj_t                  dom_release_lim;
-  logic                       sock_over;
-  logic                       sock_under;
+  dom_proj_t                  others_room;
+  dom_proj_t                  dom_room;
+  logic                       over_sum;
+  logic                       over_dom;
+  logic                       over_sock;
   logic                       over;
-  logic                       under;
+  logic                       release_close;
 
-  // Replace the domain's current in the socket sum
-  assign sum_next = sum_q - sum_t'(cur_q[eval_dom_i]) + sum_t'(eval_cur_i);
+  logic                       same_dom;
+  sum_t                       sum_after;
+  cur_t                       cur_after;
+  excess_sum_t                excess_others;
+  excess_sum_t                rest_excess_next;
+  rec_count_t                 count_after;
+  rec_count_t                 rec_count_next;
+  rec_count_t                 proj_count_next;
+  rec_count_t                 unseen_count_next;
+  sum_t                       base_next;
+  proj_t                      unseen_base_next;
+  dom_count_t                 dom_count_after;
+  dom_count_t                 dom_rec_next;
+  dom_count_t                 dom_floor_next;
+  cur_t                       dom_base_next;
+  excess_t     [       CPD:0] base_excess_by_rec;
 
+  // Take the limits of the previous cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_q <= '0;
-      sum_q <= '0;
-    end else if (eval_valid_i) begin
-      cur_q[eval_dom_i] <= eval_cur_i;
-      sum_q             <= sum_next;
+      limit_q <= '0;
+      hyst_q  <= '0;
+    end else begin
+      limit_q <= plat_cur_limit_i;
+      hyst_q  <= peak_hyst_i;
     end
   end
 
-  // Restart the window base and record count once the last window is complete
-  assign win_close  = win_dly_q[WinDelay-1];
-  assign base       = win_close ? sum_q : base_q;
-  assign count_prev = win_close ? '0 : count_q;
-  assign count      = (count_prev == CountFull) ? CountFull : count_prev + 1'b1;
+  assign release_lim = (limit_q > hyst_q) ? sum_t'(limit_q) - sum_t'(hyst_q) : '0;
+
+  // Window close in this cycle and in the next
+  assign win_close = win_dly_q[WinDelay-1];
+  assign win_close_next = win_dly_q[WinDelay-2];
 
   // Note whether the socket flag was high in the last window
-  assign thr_seen   = win_close ? thr_q : (thr_seen_q | thr_q);
-  assign thr_last   = win_close ? (thr_seen_q | thr_q) : thr_last_q;
+  assign thr_seen = win_close ? thr_q : (thr_seen_q | thr_q);
+  assign thr_last = win_close ? (thr_seen_q | thr_q) : thr_last_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_q     <= '0;
-      count_q    <= '0;
-      thr_seen_q <= 1'b0;
-      thr_last_q <= 1'b0;
-    end else begin
-      base_q     <= base;
-      count_q    <= eval_valid_i ? count : count_prev;
-      thr_seen_q <= thr_seen;
-      thr_last_q <= thr_last;
-    end
-  end
-
-  assign release_lim = (plat_cur_limit_i > peak_hyst_i) ?
-      sum_t'(plat_cur_limit_i) - sum_t'(peak_hyst_i) : '0;
+  // Replace the domain's current in the socket sum
+  assign sum_next = rest_q + sum_t'(eval_cur_i);
+  assign over_sum = sum_next > sum_t'(limit_q);
 
   // Project the window's sum from its first n records, without a divide.
   // With m = max(n, ProjMinRecords), the projection B + (S - B) NC / m is
-  // above X when NC (S - B) > m (X - B).
-  assign count_proj = (count < CountMin) ? CountMin : count;
-  assign base_s = proj_t'(base);
-  assign rise = proj_t'(NC) * (proj_t'(sum_next) - base_s);
-  assign set_room = proj_t'(count_proj) * (proj_t'(plat_cur_limit_i) - base_s);
-  assign release_room = proj_t'(count_proj) * (proj_t'(release_lim) - base_s);
-  assign sock_over = rise > set_room;
-  assign sock_under = rise <= release_room;
+  // above L when NC c > m L - NC R + (NC - m) B, R the other domains' sum.
+  assign count_prev = win_close ? '0 : count_q;
+  assign proj_count = (rec_count_q < CountMin) ? CountMin : rec_count_q;
+  assign rise = proj_t'(NC) * proj_t'(eval_cur_i);
+  assign set_room = proj_t'(proj_count) * proj_t'(limit_q) + unseen_base_q -
+      proj_t'(NC) * proj_t'(rest_q);
+  assign over_sock = thr_last && (rise > set_room);
 
-  // Count the domain's records of the window
-  assign dom_base = win_close ? cur_q[eval_dom_i] : snap_q[eval_dom_i];
-  assign dom_count_prev = win_close ? '0 : dom_count_q[eval_dom_i];
-  assign dom_count = (dom_count_prev == DomCountFull) ? DomCountFull : dom_count_prev + 1'b1;
-  assign dom_weight = thr_last ? ExcessWeightThr[dom_count] : ExcessWeight[dom_count];
+  // Weigh the domain's current by DomScale CPD / max(m, floor), and by that less DomScale
+  for (genvar m = 0; m <= CPD; m++) begin : g_cur_weight
+    assign cur_excess_by_rec[m] = excess_t'(eval_cur_i) * excess_t'(ExcessWeightThr[m]);
+    assign cur_proj_by_rec[m]   = excess_t'(eval_cur_i) *
+        (excess_t'(ExcessWeightThr[m]) + excess_t'(DomScale));
+  end
+  assign proj_rec = (!thr_last && dom_rec_q < DomCountMin) ? DomCountMin : dom_rec_q;
+  assign cur_excess = cur_excess_by_rec[proj_rec];
+  assign cur_proj = cur_proj_by_rec[proj_rec];
+  assign cur_scaled = excess_t'(DomScale) * excess_t'(eval_cur_i);
+  assign base_weighted = base_weighted_q[thr_last];
 
   // Extend the domain's change to all its cores. The excess over the plain
-  // sum is kept instead of the projection itself, so the window close only
-  // clears it. Its floor keeps the projected domain current at or above 0.
-  assign dom_rise = excess_t'(eval_cur_i) - excess_t'(dom_base);
-  assign dom_spread = excess_t'(dom_weight) * dom_rise;
-  assign dom_floor = -(excess_t'(DomScale) * excess_t'(eval_cur_i));
-  assign excess_new = (dom_spread < dom_floor) ? dom_floor : dom_spread;
-  assign excess_prev = win_close ? '0 : excess_q[eval_dom_i];
-  assign excess_sum_prev = win_close ? '0 : excess_sum_q;
-  assign excess_sum_next = excess_sum_prev - excess_sum_t'(excess_prev) + excess_sum_t'(excess_new);
+  // sum is kept, so that the window close only clears it. Its floor keeps
+  // the projected domain current at or above 0.
+  assign dom_excess = cur_excess - base_weighted;
+  assign dom_low = cur_proj < base_weighted;
+  assign excess_new = dom_low ? -cur_scaled : dom_excess;
+  assign excess_sum_next = rest_excess_q + excess_sum_t'(excess_new);
+
+  // Compare DomScale D with DomScale L, D the sum of the domain projections,
+  // as the domain's projection against the room the other domains leave
+  assign others_room = dom_proj_t'(DomScale) * dom_proj_t'(limit_q) -
+      dom_proj_t'(DomScale) * dom_proj_t'(rest_q) - dom_proj_t'(rest_excess_q);
+  assign dom_room = others_room + dom_proj_t'(base_weighted);
+  assign over_dom = (others_room < 0) || (dom_proj_t'(cur_proj) > dom_room);
+
+  // Set on the sum or a projection at an evaluation. The socket projection
+  // counts only after a window with the flag high.
+  assign over = over_sum || over_dom || over_sock;
+
+  // Release only at a window close, once the window's sum is at the release limit
+  assign release_close = win_close && (sum_q <= release_lim);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      thr_q <= 1'b0;
+    end else if (eval_valid_i && over) begin
+      thr_q <= 1'b1;
+    end else if (release_close) begin
+      thr_q <= 1'b0;
+    end
+  end
+
+  // Keep the latest currents and the window's record counts and excesses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q        <= '0;
+      sum_q        <= '0;
+      count_q      <= '0;
       dom_count_q  <= '0;
       excess_q     <= '0;
       excess_sum_q <= '0;
+      thr_seen_q   <= 1'b0;
+      thr_last_q   <= 1'b0;
     end else begin
+      count_q    <= eval_valid_i ? rec_count_q : count_prev;
+      thr_seen_q <= thr_seen;
+      thr_last_q <= thr_last;
       if (win_close) begin
         dom_count_q  <= '0;
         excess_q     <= '0;
         excess_sum_q <= '0;
       end
       if (eval_valid_i) begin
-        dom_count_q[eval_dom_i] <= dom_count;
+        cur_q[eval_dom_i]       <= eval_cur_i;
+        sum_q                   <= sum_next;
+        dom_count_q[eval_dom_i] <= dom_rec_q;
         excess_q[eval_dom_i]    <= excess_new;
         excess_sum_q            <= excess_sum_next;
       end
     end
   end
 
-  // Compare DomScale times the sum of the domain projections
-  assign dom_proj = dom_proj_t'(DomScale) * dom_proj_t'(sum_next) + dom_proj_t'(excess_sum_next);
-  assign dom_set_lim = dom_proj_t'(DomScale) * dom_proj_t'(plat_cur_limit_i);
-  assign dom_release_lim = dom_proj_t'(DomScale) * dom_proj_t'(release_lim);
+  // Form the operands of the next evaluation, whose domain the rail pipeline
+  // gives one cycle ahead. This cycle's evaluation is forwarded into them.
+  assign same_dom = eval_valid_i && (eval_dom_i == next_dom_i);
+  assign sum_after = eval_valid_i ? sum_next : sum_q;
+  assign cur_after = same_dom ? eval_cur_i : cur_q[next_dom_i];
 
-  // Set on the sum or a projection, release only when all are low. The
-  // socket projection counts only after a window with the flag high.
-  assign over = (sum_next > sum_t'(plat_cur_limit_i)) || (dom_proj > dom_set_lim) ||
-      (thr_last && sock_over);
-  assign under = (sum_next <= release_lim) && (dom_proj <= dom_release_lim) &&
-      (!thr_last || sock_under);
+  // Sum the other domains' excesses
+  assign excess_others = rest_excess_q - (win_close ? '0 : excess_sum_t'(excess_q[next_dom_i]));
+  always_comb begin
+    if (win_close_next) begin
+      rest_excess_next = '0;
+    end else if (same_dom) begin
+      rest_excess_next = rest_excess_q;
+    end else if (eval_valid_i) begin
+      rest_excess_next = excess_others + excess_sum_t'(excess_new);
+    end else if (win_close) begin
+      rest_excess_next = '0;
+    end else begin
+      rest_excess_next = excess_sum_q - excess_sum_t'(excess_q[next_dom_i]);
+    end
+  end
+
+  // Count the records of the next evaluation's window and domain
+  assign count_after = eval_valid_i ? rec_count_q : count_prev;
+  assign rec_count_next = win_close_next ? rec_count_t'(1) :
+      (count_after == CountFull) ? CountFull : count_after + 1'b1;
+  assign proj_count_next = (rec_count_next < CountMin) ? CountMin : rec_count_next;
+  assign unseen_count_next = CountFull - proj_count_next;
+  assign dom_count_after = same_dom ? dom_rec_q : (win_close ? '0 : dom_count_q[next_dom_i]);
+  assign dom_rec_next = win_close_next ? dom_count_t'(1) :
+      (dom_count_after == DomCountFull) ? DomCountFull : dom_count_after + 1'b1;
+  assign dom_floor_next = (dom_rec_next < DomCountMin) ? DomCountMin : dom_rec_next;
+
+  // Scale the window base by the records not yet seen
+  assign base_next = win_close_next ? sum_after : base_q;
+  assign unseen_base_next = win_close_next ? proj_t'(FirstUnseen) * proj_t'(sum_after) :
+      proj_t'(unseen_count_next) * proj_t'(base_q);
+
+  // Weigh the next domain's window base for both record floors
+  assign dom_base_next = win_close_next ? cur_after : (win_close ? cur_q[next_dom_i] :
+      snap_q[next_dom_i]);
+  for (genvar m = 0; m <= CPD; m++) begin : g_base_weight
+    assign base_excess_by_rec[m] = excess_t'(dom_base_next) * excess_t'(ExcessWeightThr[m]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      thr_q <= 1'b0;
-    end else if (eval_valid_i) begin
-      if (over) begin
-        thr_q <= 1'b1;
-      end else if (under) begin
-        thr_q <= 1'b0;
-      end
+      rest_q          <= '0;
+      rest_excess_q   <= '0;
+      base_q          <= '0;
+      rec_count_q     <= '0;
+      unseen_base_q   <= '0;
+      dom_rec_q       <= '0;
+      base_weighted_q <= '0;
+    end else begin
+      rest_q             <= sum_after - sum_t'(cur_after);
+      rest_excess_q      <= rest_excess_next;
+      base_q             <= base_next;
+      rec_count_q        <= rec_count_next;
+      unseen_base_q      <= unseen_base_next;
+      dom_rec_q          <= dom_rec_next;
+      base_weighted_q[0] <= base_excess_by_rec[dom_floor_next];
+      base_weighted_q[1] <= base_excess_by_rec[dom_rec_next];
     end
   end
 
@@ -288,6 +383,36 @@ module kpc_cur_lim_sock
     end
   end
 
+  // Operands of this cycle's evaluation formed directly from the state
+  sum_t        check_base;
+  cur_t        check_dom_base;
+  rec_count_t  check_count;
+  dom_count_t  check_dom_count;
+  excess_sum_t check_rest_excess;
+  dom_proj_t   check_dom_proj;
+  proj_t       check_rise;
+  proj_t       check_room;
+  rec_count_t  check_unseen;
+
+  assign check_count = (count_prev == CountFull) ? CountFull : count_prev + 1'b1;
+  assign check_dom_count = win_close ? dom_count_t'(1) :
+      (dom_count_q[eval_dom_i] == DomCountFull) ? DomCountFull : dom_count_q[eval_dom_i] + 1'b1;
+  assign check_dom_base = win_close ? cur_q[eval_dom_i] : snap_q[eval_dom_i];
+  assign check_rest_excess = win_close ? '0 : excess_sum_q - excess_sum_t'(excess_q[eval_dom_i]);
+  assign check_dom_proj = dom_proj_t'(DomScale) * dom_proj_t'(sum_next) +
+      dom_proj_t'(excess_sum_next);
+  assign check_unseen = CountFull - proj_count;
+  assign check_rise = proj_t'(NC) * (proj_t'(sum_next) - proj_t'(base_q));
+  assign check_room = proj_t'(proj_count) * (proj_t'(limit_q) - proj_t'(base_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_base <= '0;
+    end else if (win_close) begin
+      check_base <= sum_q;
+    end
+  end
+
   a_sum_of_currents :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sum_q == shadow_sum);
 
@@ -298,9 +423,55 @@ module kpc_cur_lim_sock
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       eval_valid_i |-> unsigned'(int'(eval_dom_i)) < ND);
 
+  // The rail pipeline names the domain of each evaluation one cycle ahead
+  a_next_domain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eval_valid_i |-> eval_dom_i == $past(
+      next_dom_i
+  ));
+
+  // The operands formed a cycle ahead equal those formed from the state
+  a_rest_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |-> rest_q == sum_q - sum_t'(cur_q[eval_dom_i]));
+
+  a_rest_excess_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |-> rest_excess_q == check_rest_excess);
+
+  a_base_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      base_q == (win_close ? sum_q : check_base));
+
+  a_count_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |-> rec_count_q == check_count);
+
+  a_dom_count_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |-> dom_rec_q == check_dom_count);
+
+  a_unseen_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |-> unseen_base_q == proj_t'(check_unseen) * proj_t'(base_q));
+
+  a_base_weighted_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |->
+      base_weighted_q[0] == excess_t'(ExcessWeight[dom_rec_q]) * excess_t'(check_dom_base) &&
+      base_weighted_q[1] == excess_t'(ExcessWeightThr[dom_rec_q]) * excess_t'(check_dom_base));
+
+  // The compares against the room left by the rest equal the specified ones
+  a_domain_compare_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |-> over_dom == (check_dom_proj > dom_proj_t'(DomScale) * dom_proj_t'(limit_q)));
+
+  a_socket_compare_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |-> (rise > set_room) == (check_rise > check_room));
+
   a_flag_over_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eval_valid_i && sum_next > sum_t'(plat_cur_limit_i) |=> thr_q);
+      eval_valid_i && sum_next > sum_t'(limit_q) |=> thr_q);
 
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountFull);
@@ -313,28 +484,38 @@ module kpc_cur_lim_sock
   // A full window projects to its own sum, and so does a domain with all its records
   a_full_window_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eval_valid_i && count == CountFull |->
-      (rise > set_room) == (sum_next > sum_t'(plat_cur_limit_i)));
+      eval_valid_i && rec_count_q == CountFull |->
+      (rise > set_room) == (sum_next > sum_t'(limit_q)));
 
   a_full_domain_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eval_valid_i && dom_count == DomCountFull |-> excess_new == '0);
+      eval_valid_i && dom_rec_q == DomCountFull |-> excess_new == '0);
 
   // A projected domain current is never below 0
   a_domain_floor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) eval_valid_i |-> excess_new >= dom_floor);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_valid_i |-> excess_new >= -cur_scaled);
 
   a_flag_domain_projection :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eval_valid_i && dom_proj > dom_set_lim |=> thr_q);
+      eval_valid_i && check_dom_proj > dom_proj_t'(DomScale) * dom_proj_t'(limit_q) |=> thr_q);
 
   a_flag_socket_projection :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eval_valid_i && thr_last && rise > set_room |=> thr_q);
+      eval_valid_i && thr_last && check_rise > check_room |=> thr_q);
+
+  // The flag rises only at a set and falls only at a close at or below the release limit
+  a_no_rise_unset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !thr_q && !(eval_valid_i && over) |=> !thr_q);
 
   a_no_release_above :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eval_valid_i && thr_q && sum_next > release_lim |=> thr_q);
+      thr_q && !(win_close && sum_q <= release_lim) |=> thr_q);
+
+  a_release_at_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      win_close && sum_q <= release_lim && !(eval_valid_i && over) |=> !thr_q);
 `endif
 
 endmodule
