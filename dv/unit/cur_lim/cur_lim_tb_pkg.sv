@@ -128,6 +128,10 @@ package cur_lim_tb_pkg;
     bit sock_seen;
     bit sock_thr_last;
     longint unsigned sock_close_at[$];
+    longint unsigned sock_close_sum[$];
+    // Platform limit and hysteresis of the previous cycle, which the socket check reads
+    int plat_prev;
+    int hyst_prev;
     sock_eval_t sock_evals[longint unsigned];
     bit bucket_pend;
     int window_used;
@@ -142,10 +146,13 @@ package cur_lim_tb_pkg;
     int n_rail_clr;
     int n_rail_hold;
     int n_rail_vzero;
+    int n_rail_vzero_clr;
     int n_sock_set;
     int n_sock_clr;
     int n_sock_proj_set;
-    int n_sock_proj_hold;
+    int n_sock_close_hold;
+    int n_sock_close_over;
+    int n_sock_set_wins;
     int n_sock_dom_set;
     int n_sock_thr_set;
     int n_cur_sat;
@@ -189,6 +196,9 @@ package cur_lim_tb_pkg;
       sock_seen = 0;
       sock_thr_last = 0;
       sock_close_at.delete();
+      sock_close_sum.delete();
+      plat_prev = 0;
+      hyst_prev = 0;
       sock_evals.delete();
       cycle = 0;
       bucket_pend = 0;
@@ -213,18 +223,24 @@ package cur_lim_tb_pkg;
 
     // Apply results that become visible in this cycle
     function void show(cur_inputs in);
+      bit sock_set;
+      bit sock_clr;
       if (!events.exists(cycle)) return;
+      sock_set = 0;
+      sock_clr = 0;
       foreach (events[cycle][k]) begin
         ev_t ev = events[cycle][k];
         case (ev.kind)
           EvRail: begin
+            if (ev.value != 0 && rail[ev.dom]) n_rail_vzero_clr++;
             if (ev.set) rail[ev.dom] = 1;
             else if (ev.clr) rail[ev.dom] = 0;
           end
           EvCur: dom_cur[ev.dom] = ev.value;
+          // A set of the evaluation in a close cycle wins over the release
           EvSock: begin
-            if (ev.set) sock = 1;
-            else if (ev.clr) sock = 0;
+            sock_set |= ev.set;
+            sock_clr |= ev.clr;
           end
           EvSustShow: begin
             sust_pwr[ev.dom] = ev.limit_pwr;
@@ -237,6 +253,9 @@ package cur_lim_tb_pkg;
           default: ;
         endcase
       end
+      if (sock_set && sock_clr && sock) n_sock_set_wins++;
+      if (sock_set) sock = 1;
+      else if (sock_clr) sock = 0;
     endfunction
 
     // Sum of the newest count buckets of domain d
@@ -373,9 +392,12 @@ package cur_lim_tb_pkg;
         end
         ev.kind = EvRail;
         ev.dom = d;
+        ev.value = 0;
+        // No voltage, no current: code 0 clears
         if (in.vcode[d] == 0) begin
           ev.set = 0;
-          ev.clr = 0;
+          ev.clr = 1;
+          ev.value = 1;
           n_rail_vzero++;
         end else begin
           ev.set = (25 * p > 2 * lim * in.vcode[d]);
@@ -400,6 +422,7 @@ package cur_lim_tb_pkg;
           sock_dom_count[d] = 0;
         end
         sock_close_at.push_back(cycle + WinDelay);
+        sock_close_sum.push_back(sock_base);
         ev.kind = EvWin;
         schedule(cycle + WinDelay, ev);
       end
@@ -407,9 +430,22 @@ package cur_lim_tb_pkg;
 
       // Socket flag seen from one window close to the next, both included
       if (sock_close_at.size() > 0 && sock_close_at[0] == cycle) begin
+        longint unsigned sw;
+        longint unsigned rel;
+        ev_t res;
         void'(sock_close_at.pop_front());
+        sw = sock_close_sum.pop_front();
         sock_thr_last = sock_seen || sock;
         sock_seen = sock;
+        // Release at the close once the window's sum is at the release limit of the cycle before
+        rel = (plat_prev > hyst_prev) ? plat_prev - hyst_prev : 0;
+        res.kind = EvSock;
+        res.set = 0;
+        res.clr = (sw <= rel);
+        if (sock && res.clr) n_sock_clr++;
+        if (sock && !res.clr && sw <= plat_prev) n_sock_close_hold++;
+        if (sock && sw > plat_prev) n_sock_close_over++;
+        schedule(cycle + 1, res);
       end else begin
         sock_seen = sock_seen || sock;
       end
@@ -419,40 +455,35 @@ package cur_lim_tb_pkg;
         foreach (events[cycle][k]) begin
           ev_t ev = events[cycle][k];
           case (ev.kind)
+            // The limit is the platform limit of the cycle before the evaluation
             EvSockEval: begin
-              longint rel;
+              longint lim;
               longint s;
               longint b;
               longint n;
               longint dp;
               bit proj_over;
-              bit proj_under;
               bit dom_over;
-              bit dom_under;
               sock_eval_t sv;
               ev_t res;
               sv = sock_evals[cycle];
               sock_evals.delete(cycle);
-              rel = (in.plat > in.hyst) ? in.plat - in.hyst : 0;
+              lim = plat_prev;
               s = sv.sum;
               b = sv.base;
               n = (sv.count < ProjMinRecords) ? ProjMinRecords : sv.count;
               // Socket projection b + (s - b) * NC / max(n, 8), after a throttled window only
-              proj_over = sock_thr_last && ((s - b) * NC > n * (in.plat - b));
-              proj_under = !sock_thr_last || ((s - b) * NC <= n * (rel - b));
+              proj_over = sock_thr_last && ((s - b) * NC > n * (lim - b));
               // Sum of the domain projections, its floor from the last window's flag
               dp = sock_thr_last ? sv.dom_proj_thr : sv.dom_proj;
-              dom_over = dp > DomProjScale * in.plat;
-              dom_under = dp <= DomProjScale * rel;
+              dom_over = dp > DomProjScale * lim;
               res.kind = EvSock;
-              res.set = (s > in.plat) || dom_over || proj_over;
-              res.clr = !res.set && (s <= rel) && dom_under && proj_under;
+              res.set = (s > lim) || dom_over || proj_over;
+              res.clr = 0;
               if (res.set) n_sock_set++;
-              else if (res.clr) n_sock_clr++;
-              if ((dom_over || proj_over) && s <= in.plat) n_sock_proj_set++;
-              if (dom_over && s <= in.plat) n_sock_dom_set++;
-              if (proj_over && !dom_over && s <= in.plat) n_sock_thr_set++;
-              if (!(dom_under && proj_under) && !res.set && s <= rel) n_sock_proj_hold++;
+              if ((dom_over || proj_over) && s <= lim) n_sock_proj_set++;
+              if (dom_over && s <= lim) n_sock_dom_set++;
+              if (proj_over && !dom_over && s <= lim) n_sock_thr_set++;
               schedule(cycle + 1, res);
             end
             EvWin: begin
@@ -513,6 +544,8 @@ package cur_lim_tb_pkg;
         events.delete(cycle);
       end
       take_acks(pins);
+      plat_prev = in.plat;
+      hyst_prev = in.hyst;
       cycle++;
     endfunction
 

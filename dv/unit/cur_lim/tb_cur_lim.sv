@@ -539,22 +539,41 @@ module tb_cur_lim;
     cycle_step();
     if (peak_thr != '1) fail("directed: socket not set 4 cycles after the record");
 
-    // The window strobe shows the window's currents 5 cycles later
-    win_left = 0;
-    idle(5);
+    // The window strobe shows the window's currents 5 cycles later. The
+    // window closes at 16385, above the limit, so the flag is held.
+    window_strobe();
+    idle(4);
     if (dom_cur[3] == 16'd2049) fail("directed: window current shown early");
     idle(1);
     if (dom_cur[0] != 16'd2048 || dom_cur[3] != 16'd2049) fail("directed: window currents");
+    if (peak_thr != '1) fail("directed: socket released at a close above the limit");
 
-    // Release limit 16384 clears the flag at the next record back at 32 A
+    // Release limit 16384: the record back at 32 A leaves the flag high, and
+    // the next close at 16384 releases it
     in.plat = 16384 + 64;
     in.est_valid = 1;
     in.est_core = 12;
     in.est_total = 8192;
     cycle_step();
     in.est_valid = 0;
-    repeat (4) cycle_step();
-    if (peak_thr != '0) fail("directed: socket not cleared at the release limit");
+    idle(8);
+    if (peak_thr != '1) fail("directed: socket released at an evaluation");
+    window_strobe();
+    idle(4);
+    if (peak_thr != '1) fail("directed: socket released before the close cycle ends");
+    idle(1);
+    if (peak_thr != '0) fail("directed: socket not released at a close at the release limit");
+  endtask
+
+  // One window strobe in the next cycle and none after it
+  task automatic window_strobe();
+    win_left = 0;
+    next_inputs();
+    in.est_valid = 0;
+    cycle_step();
+    in.window = 0;
+    in.bucket = 0;
+    win_left = 1000000;
   endtask
 
   task automatic send_record(int core, int total);
@@ -763,13 +782,16 @@ module tb_cur_lim;
     idle(4);
     if (peak_thr != '1) fail("projection: released while the projection 7960 is above 7936");
 
-    // Core 11 completes domain 2, so the projection is the sum 7720
+    // Core 11 completes domain 2, so the projection is the sum 7720. The flag
+    // holds to the close, which releases it at 7720.
     send_record(11, 3200);
     idle(4);
-    if (peak_thr != '0) fail("projection: not released at sum and projection 7720");
-    win_left = 0;
-    idle(8);
-    win_left = 1000000;
+    if (peak_thr != '1) fail("projection: released at an evaluation");
+    window_strobe();
+    idle(3);
+    if (peak_thr != '1) fail("projection: released before the close");
+    idle(4);
+    if (peak_thr != '0) fail("projection: not released at a close at 7720");
 
     // The flag was high in the last window, so the socket projection counts.
     // Domains 3 and 4 rise by 10 units per core. Seven records project the
@@ -783,6 +805,179 @@ module tb_cur_lim;
     cycle_step();
     if (peak_thr != '1)
       fail("projection: rise of two domains after a throttled window not throttled, sum 7800");
+  endtask
+
+  // Socket limit read in cycle 2 of a record, and the release at the window
+  // close. At 1.0 V a core at 3200 power units draws 200 current units and 16
+  // power units more add one unit. Every domain starts at 800 units, 6400 in
+  // all. The limit is 8000 and the release limit 7936.
+  task automatic directed_sock_rules();
+    int at;
+    $display("phase: directed socket limit cycle and release at the close");
+    window_cycles = 400;
+    win_left = 1000000;
+    bucket_every = 1000;
+    in.est_valid = 0;
+    in.hyst = 64;
+    in.plat = 8000;
+    for (int d = 0; d < ND; d++) begin
+      in.vcode[d] = 200;
+      in.peak_limit[d] = 65535;
+      in.sust_limit[d] = 65535;
+      in.cap_min[d] = 0;
+      in.cap_max[d] = 24'hFFFFFF;
+    end
+    do_reset(3);
+    set_all_cores(3200);
+    idle(4);
+    window_strobe();
+    idle(8);
+    if (peak_thr != '0) fail("limit cycle: flag set at 6400");
+
+    // Core 0 at 100 units more projects domain 0 from two records to 1000 and
+    // the socket to 6600. The limit is 6599 in cycle 2 and 8000 in cycle 3.
+    send_record(0, 4800);
+    cycle_step();
+    in.plat = 6599;
+    cycle_step();
+    in.plat = 8000;
+    cycle_step();
+    if (peak_thr != '0) fail("limit cycle: flag set before 4 cycles");
+    cycle_step();
+    if (peak_thr != '1) fail("limit cycle: projection 6600 over the limit 6599 of cycle 2 not set");
+
+    // Release at the close (6500). The flag of the close cycle counts in the
+    // next two windows, so the third one after it is not a throttled one.
+    window_strobe();
+    idle(4);
+    if (peak_thr != '1) fail("limit cycle: released before the close cycle ends");
+    idle(1);
+    if (peak_thr != '0) fail("limit cycle: not released at a close at 6500");
+    idle(20);
+    window_strobe();
+    idle(20);
+    window_strobe();
+    idle(8);
+
+    // Core 1 at 100 units more projects domain 0 to 1100 and the socket to
+    // 6700. The limit is 1000 in cycle 1, 6700 in cycle 2 and 6699 from cycle 3.
+    send_record(1, 4800);
+    in.plat = 1000;
+    cycle_step();
+    in.plat = 6700;
+    cycle_step();
+    in.plat = 6699;
+    cycle_step();
+    cycle_step();
+    if (peak_thr != '0) fail("limit cycle: projection 6700 set against the limit of cycle 3 or 1");
+    in.plat = 8000;
+    idle(8);
+    if (peak_thr != '0) fail("limit cycle: flag set without an evaluation");
+
+    // Back to 6400, then a window whose first record projects domain 2 to
+    // 2402 and the socket to 8002, and whose later records end it at 6601
+    set_domain_power(0, 3200);
+    window_strobe();
+    idle(8);
+    window_strobe();
+    idle(8);
+    $display("phase: directed socket release at the close");
+    send_record(8, 3200 + 16 * 801);
+    idle(4);
+    if (peak_thr != '1) fail("release: projection 8002 not set");
+    send_record(9, 0);
+    send_record(10, 0);
+    send_record(11, 0);
+    idle(4);
+    if (peak_thr != '1) fail("release: flag released at an evaluation at 6601");
+    window_strobe();
+    for (int k = 1; k <= 4; k++) begin
+      cycle_step();
+      if (peak_thr != '1) fail($sformatf("release: flag low in cycle s+%0d of a close at 6601", k));
+    end
+    cycle_step();
+    if (peak_thr != '0) fail("release: flag not low in cycle s+5 of a close at 6601");
+
+    // The window after the release is throttled. Core 12 at 400 units more
+    // projects domain 3 from one record to 2400 and sets, core 12 back at 800
+    // ends the window at 6601. A record in cycle s+1 raises the socket to 8101
+    // and sets in the close cycle, so the flag never falls.
+    send_record(12, 3200 + 16 * 400);
+    idle(4);
+    if (peak_thr != '1) fail("set wins: projection 8201 after a throttled window not set");
+    send_record(12, 3200);
+    idle(8);
+    window_strobe();
+    send_record(16, 3200 + 16 * 1500);
+    for (int k = 2; k <= 8; k++) begin
+      cycle_step();
+      if (peak_thr != '1) fail($sformatf("set wins: flag low in cycle s+%0d", k));
+    end
+
+    // The window closes at 8101, above the limit. The next window falls back
+    // to 6601 at its first record, and the flag holds through it to its close.
+    idle(40);
+    window_strobe();
+    send_record(16, 3200);
+    for (int k = 2; k <= 60; k++) begin
+      cycle_step();
+      if (peak_thr != '1) fail($sformatf("over: flag low in cycle %0d of the window after 8101", k));
+    end
+    window_strobe();
+    for (int k = 1; k <= 4; k++) begin
+      cycle_step();
+      if (peak_thr != '1) fail("over: flag low before the close at 6601 ends");
+    end
+    cycle_step();
+    if (peak_thr != '0) fail("over: flag not released at the close at 6601");
+
+    // A close at 7950, between the release limit and the limit, holds the
+    // flag. Core 20 at 1349 units more sets by the projection of domain 5.
+    send_record(20, 3200 + 16 * 1349);
+    idle(4);
+    if (peak_thr != '1) fail("between: projection of domain 5 not set");
+    idle(20);
+    window_strobe();
+    idle(30);
+    if (peak_thr != '1) fail("between: flag released at a close at 7950");
+    send_record(20, 3200);
+    idle(20);
+    if (peak_thr != '1) fail("between: flag released at an evaluation at 6601");
+    window_strobe();
+    at = -1;
+    for (int k = 1; k <= 8; k++) begin
+      cycle_step();
+      if (at < 0 && peak_thr == '0) at = k;
+    end
+    if (at != 5) fail($sformatf("between: released in cycle s+%0d, expected s+5", at));
+  endtask
+
+  // A rail whose flag is 1 when its check code reaches 0 is cleared by its next record
+  task automatic directed_rail_vzero();
+    $display("phase: directed rail clear at code 0");
+    rail_case_start(200, 200, 1000);
+
+    // 16400 power units at code 200 are 1025 units, over the limit 1000
+    set_domain_power(3, 4100);
+    idle(4);
+    if (peak_thr != 8'h08) fail("code 0: rail of domain 3 not set at 1025 units");
+
+    // The boot code falls to 0 with no acknowledge taken, so the check code is 0
+    in.boot_vcode[3] = 0;
+    idle(2);
+    if (peak_thr != 8'h08) fail("code 0: rail cleared without a record");
+    send_record(13, 4100);
+    repeat (3) cycle_step();
+    if (peak_thr != 8'h08) fail("code 0: rail cleared before 4 cycles");
+    cycle_step();
+    if (peak_thr != '0) fail("code 0: rail not cleared by a record at code 0");
+
+    // Back at code 200 the same power sets it again
+    in.boot_vcode[3] = 200;
+    send_record(14, 4100);
+    idle(4);
+    if (peak_thr != 8'h08) fail("code 0: rail not set again at code 200");
+    rail_case_end();
   endtask
 
   // A rail waking at the start of a window with the platform limit at 65535.
@@ -875,6 +1070,8 @@ module tb_cur_lim;
     directed_boot_code();
     directed_lowering();
     directed_projection();
+    directed_sock_rules();
+    directed_rail_vzero();
     directed_wake_no_limit();
     directed_sustained();
     directed_sust_vfall();
@@ -923,10 +1120,12 @@ module tb_cur_lim;
 
     $display("coverage: rail set %0d clear %0d hold %0d no-voltage %0d", model.n_rail_set,
              model.n_rail_clr, model.n_rail_hold, model.n_rail_vzero);
-    $display("coverage: socket set %0d clear %0d, current saturated %0d", model.n_sock_set,
-             model.n_sock_clr, model.n_cur_sat);
-    $display("coverage: socket set by a projection alone %0d, held by one alone %0d",
-             model.n_sock_proj_set, model.n_sock_proj_hold);
+    $display("coverage: rail flag cleared at code 0 %0d", model.n_rail_vzero_clr);
+    $display("coverage: socket set %0d, released at a close %0d, current saturated %0d",
+             model.n_sock_set, model.n_sock_clr, model.n_cur_sat);
+    $display("coverage: socket held at a close between the limits %0d, above the limit %0d, set in a release cycle %0d",
+             model.n_sock_close_hold, model.n_sock_close_over, model.n_sock_set_wins);
+    $display("coverage: socket set by a projection alone %0d", model.n_sock_proj_set);
     $display("coverage: socket set by the domain projection %0d, by the socket projection %0d",
              model.n_sock_dom_set, model.n_sock_thr_set);
     $display("coverage: closes %0d restarts %0d full ring %0d active %0d cap_min %0d cap_max %0d",
@@ -936,7 +1135,8 @@ module tb_cur_lim;
              model.n_allow_limit, model.n_cap_limit);
     if (model.n_rail_set == 0 || model.n_rail_clr == 0 || model.n_rail_hold == 0 ||
         model.n_rail_vzero == 0 || model.n_sock_set == 0 || model.n_sock_clr == 0 ||
-        model.n_sock_proj_set == 0 || model.n_sock_proj_hold == 0 ||
+        model.n_sock_proj_set == 0 || model.n_sock_close_hold == 0 ||
+        model.n_sock_close_over == 0 || model.n_sock_set_wins == 0 || model.n_rail_vzero_clr == 0 ||
         model.n_sock_dom_set == 0 || model.n_sock_thr_set == 0 ||
         model.n_closes < 50 || model.n_restart < 2 || model.n_full_ring == 0 ||
         model.n_active == 0 || model.n_cap_min == 0 || model.n_cap_max == 0 ||
