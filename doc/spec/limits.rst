@@ -9,7 +9,8 @@ voltage, and forms the domain's current with one multiply by a reciprocal.
 The socket check keeps the latest current of every domain and compares
 their sum, and the window's socket current projected from the records seen
 so far, with the platform current limit at every rail evaluation, in the
-same cycle as the rail compare. Either check raises the domain's
+same cycle as the rail compare. It releases its flag only when a window
+closes at or below the release limit. Either check raises the domain's
 peak-throttle flag ``peak_thr_o[d]``, which
 ``kpc_ramp_lim``, ``kpc_pi``, ``kpc_dvfs_seq`` and ``kpc_telem`` use as a
 level.
@@ -140,9 +141,9 @@ in ``d``. Cycle 0 below is the cycle in which ``est_i.valid`` is high.
    * - Voltage code ``v``
      - The check code ``u[d]`` in cycle 0 (see Voltage code)
    * - Set
-     - ``25 * P > 2 * I * v``
+     - ``v > 0`` and ``25 * P > 2 * I * v``
    * - Clear
-     - ``25 * P <= 2 * M * v``
+     - ``v = 0``, or ``25 * P <= 2 * M * v``
    * - Flag, in cycle 4
      - 1 if set, 0 if clear, otherwise unchanged
    * - Domain current ``C[d]``
@@ -151,14 +152,16 @@ in ``d``. Cycle 0 below is the cycle in which ``est_i.valid`` is high.
 
 The flag is therefore raised exactly when the domain power exceeds the
 effective limit times the domain voltage, and it is released by an
-evaluation at or below the release limit times the voltage. Between the two
-it holds. The rail flag of ``d`` changes only at evaluations of ``d``. A
+evaluation at or below the release limit times the voltage, or by an
+evaluation at code 0. Between the two it holds. The rail flag of ``d`` changes only at evaluations of ``d``. A
 change of a limit, of ``peak_hyst``, of BOOT_VCODE or of the check code
 takes effect at the next record of the domain.
 
-Code 0 stands for no voltage. Evaluations at code 0 neither set nor clear
-the rail flag. If the release limit is 0, only an evaluation with ``P = 0``
-clears the flag.
+Code 0 stands for no voltage, so the domain carries no current. An
+evaluation at code 0 clears the rail flag and gives ``C = 0``. A flag that is
+1 when the check code reaches 0 is therefore cleared by the domain's next
+record. At a code above 0 with a release limit of 0, only an evaluation with
+``P = 0`` clears the flag.
 
 The result of the evaluation started in cycle 0 is visible on
 ``peak_thr_o[d]`` from cycle 4 on (4 register stages). Records can arrive
@@ -219,7 +222,8 @@ long as DVFS stays off, and it does not stand for a measured voltage.
 Program BOOT_VCODE with the lowest code at which your rail can come out of
 reset. At its reset value, the lowest code of the reset V/F table, the check
 is the strictest that the reset table allows. A check code of 0, from
-BOOT_VCODE or from a request, stands for no voltage like a state code of 0.
+BOOT_VCODE or from a request, stands for no voltage like a state code of 0,
+and every evaluation at it clears the domain's rail flag.
 
 Socket check
 ------------
@@ -227,9 +231,14 @@ Socket check
 The platform current limit also bounds the socket, the sum of the eight
 rail currents. The unit keeps the current ``C[d]`` of each domain's latest
 rail evaluation (0 after reset, and 0 while the domain has had no record).
-Every rail evaluation of a record in cycle 0 also evaluates the socket.
-Let ``s`` be the latest window-strobe cycle before cycle 0, and ``s'`` the
-window strobe before ``s`` (see below for the window currents).
+Every rail evaluation of a record in cycle 0 also evaluates the socket, in
+cycle 3. Let ``s`` be the latest window-strobe cycle before cycle 0, and
+``s'`` the window strobe before ``s`` (see below for the window currents).
+
+The socket check registers ``plat_cur_limit_i`` and ``glob_i.peak_hyst`` in
+every cycle, and every socket decision uses the values registered at the end
+of the cycle before. The evaluation in cycle 3 therefore reads them in cycle
+2. The rail check still reads ``plat_cur_limit_i`` in cycle 0.
 
 .. list-table::
    :header-rows: 1
@@ -266,25 +275,21 @@ window strobe before ``s`` (see below for the window currents).
    * - Socket projection ``E``
      - ``B + (S - B) * 32 / max(n, 8)``, exact and signed
    * - Limit ``L``
-     - ``plat_cur_limit_i`` in cycle 3
-   * - Release limit ``M``
-     - ``L - peak_hyst`` if ``L > peak_hyst``, otherwise 0 (``peak_hyst``
-       read in cycle 3)
+     - ``plat_cur_limit_i`` in cycle 2
    * - Set
      - ``S > L``, or ``D > L``, or ``A`` is 1 and ``E > L``
-   * - Clear
-     - ``S <= M`` and ``D <= M``, and also ``E <= M`` if ``A`` is 1
    * - Socket flag, in cycle 4
-     - 1 if set, 0 if clear, otherwise unchanged
+     - 1 if set, otherwise unchanged until a release at a window close (see
+       Release at the window close)
 
-The socket flag drives ``peak_thr_o`` of every domain. It changes only at
+The socket flag drives ``peak_thr_o`` of every domain. It rises only at
 evaluations, so a record that pushes the socket or a projection over the
 limit throttles every domain in cycle 4, the same cycle in which a rail that
-it pushes over its own limit is throttled. The socket flag of a cycle is
-the value that drives ``peak_thr_o`` in that cycle, so the evaluation of a
-record in cycle ``s`` counts in ``A`` through the flag of cycle ``s+4``.
-Evaluations of a domain with code 0 give ``C = 0`` and still evaluate the
-socket.
+it pushes over its own limit is throttled. No evaluation clears it. The
+socket flag of a cycle is the value that drives ``peak_thr_o`` in that
+cycle, so the evaluation of a record in cycle ``s`` counts in ``A`` through
+the flag of cycle ``s+4``. Evaluations of a domain with code 0 give
+``C = 0`` and still evaluate the socket.
 
 The projections are needed because the records of a window arrive one by
 one over up to 140 cycles after the core strobes, and ``S`` replaces one
@@ -314,21 +319,19 @@ of ``S``. ``A`` and ``f`` hold for every evaluation of the window, from its
 first record in cycle ``s+1`` to its last one in the next window-strobe
 cycle.
 
-No divider is needed. The unit compares ``12 * D`` with ``12 * L`` and
-with ``12 * M``, and forms each ``12 * P[d]`` as
-``max(0, 12 * B[d] + w * (C[d] - B[d]))`` with the whole number
-``w = 48 / max(m[d], f)``. It compares ``32 * (S - B)`` with
-``max(n, 8) * (L - B)`` and with ``max(n, 8) * (M - B)``.
+No divider is needed. The unit compares ``12 * D`` with ``12 * L``, and
+forms each ``12 * P[d]`` as ``max(0, 12 * B[d] + w * (C[d] - B[d]))`` with
+the whole number ``w = 48 / max(m[d], f)``. It compares ``32 * (S - B)``
+with ``max(n, 8) * (L - B)``.
 
 A domain with four records in the window projects to its own current, so
 ``D`` equals ``S`` once every domain has reported all its cores, and ``E``
 equals ``S`` when ``n`` reaches 32. Because the projections only add
-reasons to set and conditions to clear, every evaluation with ``S > L``
-sets the flag and no evaluation with ``S > M`` clears it. The price is
+reasons to set, every evaluation with ``S > L`` sets the flag. The price is
 throttling that ``S`` alone would not cause, when the first records of a
 domain, or after a throttled window the first records of the socket, rise
-more than the later ones. The flag then holds until enough records have
-come in to bring every projection down to ``M``.
+more than the later ones. Such a flag holds to the window's close, and the
+close releases it if the window ends at or below ``M``.
 
 Let cycle ``s`` be a cycle in which ``tick_i.window`` is high. The window
 current ``Cw[d]`` of the window that ends at ``s`` is ``C[d]`` after every
@@ -337,7 +340,7 @@ Each record's power is taken with the code of that record's own cycle. The
 socket current of the window is ``Sw = Cw[0] + ... + Cw[7]``, the ``S`` of
 the window's last evaluation (or of an earlier window, if the window has no
 record). A window with ``Sw > L`` therefore has its flag set by cycle
-``s + 4`` at the latest, with ``L`` of the last evaluation's cycle 3.
+``s + 4`` at the latest, with ``L`` of the last evaluation's cycle 2.
 
 .. list-table::
    :header-rows: 1
@@ -345,13 +348,76 @@ record). A window with ``Sw > L`` therefore has its flag set by cycle
 
    * - Step
      - Cycle
-   * - Window currents added to the open bucket
+   * - Release limit ``M`` formed from ``plat_cur_limit_i`` and
+       ``peak_hyst``
+     - ``s + 3``
+   * - ``Sw`` compared with ``M``, window currents added to the open bucket
      - ``s + 4``
+   * - Socket flag 0 after a release
+     - from ``s + 5``
    * - ``dom_cur_o[d]`` shows ``Cw[d]``
      - from ``s + 5`` until the next window's ``s + 5``
 
 Window strobes may come in any cycles. The register file keeps windows at
 least 200 cycles long.
+
+Release at the window close
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The socket flag falls only when a window closes. Let ``s`` be a cycle in
+which ``tick_i.window`` is high. In cycle ``s + 4`` every record up to cycle
+``s`` has been evaluated, and the unit's socket sum is ``Sw``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Value
+   * - Release limit ``M``
+     - ``L - peak_hyst`` if ``L > peak_hyst``, otherwise 0, with ``L`` and
+       ``peak_hyst`` read in cycle ``s + 3``
+   * - Release
+     - ``Sw <= M`` in cycle ``s + 4``
+   * - Socket flag, from cycle ``s + 5``
+     - 1 if an evaluation in cycle ``s + 4`` sets it, otherwise 0 after a
+       release, otherwise unchanged
+
+A set in the close cycle wins over the release. The flag therefore rises
+only between closes, and once high it stays high at least through the next
+close. A window whose ``Sw`` is above ``L``, and so above ``M``, keeps the
+flag high through the whole next window, until a later close at or below
+``M``. A flag released in cycle ``s + 4`` is still 1 in that cycle, so the
+two windows after a release have ``A`` at 1 and use the socket projection
+``E``.
+
+Windows over the limit
+~~~~~~~~~~~~~~~~~~~~~~
+
+The records of a core window arrive in the next socket window, so the
+activity behind the records of window ``j + 1`` ran during window ``j``.
+If window ``j`` closes with ``Sw`` above ``L``, the evaluation of its last
+record had ``S`` above ``L`` (at a steady ``L``). The flag was therefore set
+no later than at that record, and it stays high to the close of window
+``j + 1``. The activity of window ``j`` runs throttled from the point where
+the throttle takes effect to its end.
+
+Window ``j + 1`` can then be over ``L`` as well only if the flag was low when
+window ``j`` began, so that window ``j`` is the first window of an episode,
+and the flag rose late in window ``j``. The projections ``D`` and ``E`` are
+there to prevent this, by catching window ``j`` from its first records.
+
+This needs a throttle of enough depth. Let ``W`` be the window length in
+cycles, ``Iu`` the socket current of the load without a throttle, and ``It``
+its socket current with every core at the peak-throttle dispatch level.
+``It`` must be at or below ``M``. Otherwise no throttled window releases
+the flag, which is safe but holds the throttle. Let ``k`` be the number of
+cycles of window ``j`` from its start until the cores run at the
+peak-throttle level, which is 4 cycles after the record that sets the flag
+plus the time the cores take to follow ``peak_thr_o``. Window ``j + 1``
+stays at or below ``L`` if
+
+``k * Iu + (W - k) * It <= W * L``
 
 Sustained limit
 ---------------
@@ -534,6 +600,13 @@ Collisions
    * - Socket flag in cycle ``s+4``
      - Counted in ``A`` of the window that follows ``s`` and in ``A`` of the
        window after it
+   * - Evaluation that sets the socket flag in a close cycle ``s+4`` with
+       ``Sw <= M``
+     - The set wins, and the flag stays 1 from cycle ``s+5``
+   * - ``plat_cur_limit_i`` or ``peak_hyst`` changed between cycles 2 and 3
+       of a record
+     - The socket evaluation in cycle 3 uses the values of cycle 2. The
+       rail evaluation uses those of cycle 0
    * - Records in consecutive cycles
      - Evaluated in order, one per cycle. Each evaluation sees the totals
        and currents of every earlier record
@@ -570,8 +643,12 @@ currents and the running sum of the domain projections the sum of its
 parts, that a socket sum or projection above the limit sets the flag,
 that a full window's socket projection compares like its sum, that a
 domain with four records projects to its own current, that no domain
-projection is below 0, that the flag never
-clears while the sum is above the release limit, that the cap
+projection is below 0, that the operands of each socket evaluation formed a
+cycle ahead equal those formed from the state and its compares equal the
+specified ones, that the socket flag rises only at an evaluation that sets
+it, falls only in a close cycle with ``Sw`` at or below ``M`` and is
+released there unless an evaluation sets it, that an evaluation at code 0
+clears the rail flag, that the cap
 divider is never started while busy, that no window current arrives while a
 bucket is being closed, that the bucket leaving the
 running sum is never larger than the sum, that ``Q`` never exceeds ``L``,
