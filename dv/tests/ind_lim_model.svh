@@ -38,6 +38,13 @@ class ind_lim_model extends kpc_ref_model;
   } sock_eval_t;
   sock_eval_t sock_q[$];
 
+  // Window closes waiting for cycle s+4, with the socket current of their window
+  typedef struct {
+    longint unsigned at;
+    longint unsigned sum;
+  } close_t;
+  close_t close_q[$];
+
   // Window currents by window strobe
   typedef struct {
     longint unsigned strobe;
@@ -77,9 +84,10 @@ class ind_lim_model extends kpc_ref_model;
   longint unsigned evals = 0, rail_sets = 0, rail_clears = 0, rail_holds = 0, vzero_evals = 0;
   longint unsigned sock_sets = 0, sock_clears = 0, sock_holds = 0, cycles = 0;
   longint unsigned rail_rises = 0, sock_rises = 0, max_sum = 0;
-  longint unsigned lim_pwr_changes = 0, proj_sets = 0, proj_holds = 0;
+  longint unsigned lim_pwr_changes = 0, proj_sets = 0;
   longint unsigned boot_evals = 0, lowered_evals = 0;
   longint unsigned throttled_evals = 0, dom_proj_sets = 0, sock_proj_sets = 0;
+  longint unsigned closes = 0, close_holds = 0, close_set_wins = 0, vzero_clears = 0;
   bit last_rail[MaxDomains];
   bit last_sock = 1'b0;
 
@@ -102,6 +110,7 @@ class ind_lim_model extends kpc_ref_model;
     rail_q.delete();
     sock_flag_q.delete();
     sock_q.delete();
+    close_q.delete();
     win_hist.delete();
     lim_pwr_q.delete();
     foreach (lim_pwr[d]) lim_pwr[d] = 0;
@@ -230,44 +239,57 @@ class ind_lim_model extends kpc_ref_model;
       flag_wanted.delete(s.cycle);
     end
 
-    // Socket evaluations reach cycle 3 and read the platform limit and hysteresis
-    while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
-      sock_eval_t e = sock_q.pop_front();
-      longint unsigned lim = r.plat_cur_limit;
-      longint unsigned hy = r.glob.peak_hyst;
+    // Socket evaluations reach cycle 3 and take the platform limit and hysteresis registered in cycle 2
+    begin
+      ind_probe_t rp = cap.take(s.cycle - 1);
+      longint unsigned lim = rp.plat_cur_limit;
+      longint unsigned hy = rp.glob.peak_hyst;
       longint unsigned rel = (lim > hy) ? lim - hy : 0;
-      bit thr = throttled(e.win);
-      longint unsigned floor_n = thr ? 1 : 2;
-      longint dom_proj = 0;
-      longint proj_d;
-      bit proj_over, proj_low, dom_over, dom_low;
-
-      // Domain projections from their own records, scaled by 12 to stay whole
-      foreach (e.cur[d]) begin
-        longint unsigned k = (e.dom_count[d] > floor_n) ? e.dom_count[d] : floor_n;
-        longint p12 = 12 * longint'(e.dom_base[d]) + longint'(48 / k) * (longint'(e.cur[d]) - longint'(e.dom_base[d]));
-        if (p12 > 0) dom_proj += p12;
+      bit set_now = 1'b0;
+      if ((sock_q.size() > 0 && sock_q[0].at == s.cycle) || (close_q.size() > 0 && close_q[0].at == s.cycle)) begin
+        checks++;
+        if (!rp.valid || !rp.rst_n) error($sformatf("cycle %0d: no probe record of the cycle before", s.cycle));
       end
-      dom_over = dom_proj > 12 * longint'(lim);
-      dom_low = dom_proj <= 12 * longint'(rel);
+      while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
+        sock_eval_t e = sock_q.pop_front();
+        bit thr = throttled(e.win);
+        longint unsigned floor_n = thr ? 1 : 2;
+        longint dom_proj = 0;
+        longint proj_d;
+        bit proj_over, dom_over;
 
-      // Socket projection counts only after a throttled window
-      if (thr) throttled_evals++;
-      proj_d = 32 * (longint'(e.sum) - longint'(e.base));
-      proj_over = thr && proj_d > longint'(e.count) * (longint'(lim) - longint'(e.base));
-      proj_low = !thr || proj_d <= longint'(e.count) * (longint'(rel) - longint'(e.base));
-      if (e.sum > lim || dom_over || proj_over) begin
-        push_flag(s.cycle + 1, -1, 1'b1);
-        sock_sets++;
-        if (e.sum <= lim) proj_sets++;
-        if (e.sum <= lim && dom_over) dom_proj_sets++;
-        if (e.sum <= lim && !dom_over) sock_proj_sets++;
-      end else if (e.sum <= rel && dom_low && proj_low) begin
-        push_flag(s.cycle + 1, -1, 1'b0);
-        sock_clears++;
-      end else begin
-        sock_holds++;
-        if (e.sum <= rel) proj_holds++;
+        // Domain projections from their own records, scaled by 12 to stay whole
+        foreach (e.cur[d]) begin
+          longint unsigned k = (e.dom_count[d] > floor_n) ? e.dom_count[d] : floor_n;
+          longint p12 = 12 * longint'(e.dom_base[d]) + longint'(48 / k) * (longint'(e.cur[d]) - longint'(e.dom_base[d]));
+          if (p12 > 0) dom_proj += p12;
+        end
+        dom_over = dom_proj > 12 * longint'(lim);
+
+        // Socket projection counts only after a throttled window
+        if (thr) throttled_evals++;
+        proj_d = 32 * (longint'(e.sum) - longint'(e.base));
+        proj_over = thr && proj_d > longint'(e.count) * (longint'(lim) - longint'(e.base));
+        if (e.sum > lim || dom_over || proj_over) begin
+          push_flag(s.cycle + 1, -1, 1'b1);
+          set_now = 1'b1;
+          sock_sets++;
+          if (e.sum <= lim) proj_sets++;
+          if (e.sum <= lim && dom_over) dom_proj_sets++;
+          if (e.sum <= lim && !dom_over) sock_proj_sets++;
+        end else sock_holds++;
+      end
+
+      // Release only at a window close, with the window's socket current at or below the release limit
+      while (close_q.size() > 0 && close_q[0].at == s.cycle) begin
+        close_t c = close_q.pop_front();
+        closes++;
+        if (c.sum > rel) close_holds++;
+        else if (set_now) close_set_wins++;
+        else begin
+          push_flag(s.cycle + 1, -1, 1'b0);
+          if (sock) sock_clears++;
+        end
       end
     end
 
@@ -304,7 +326,12 @@ class ind_lim_model extends kpc_ref_model;
       if (!volt.known[d]) boot_evals++;
       if (v < r.dom_state[d].vcode && volt.known[d]) lowered_evals++;
       if (v == 0) begin
+        // Code 0 clears the rail flag
+        bit was = rail[d];
+        foreach (rail_q[i]) if (rail_q[i].dom == int'(d)) was = rail_q[i].value;
+        push_flag(s.cycle + 4, d, 1'b0);
         vzero_evals++;
+        if (was) vzero_clears++;
         cur[d] = 0;
       end else begin
         if (25 * p > 2 * lim * v) begin
@@ -353,6 +380,12 @@ class ind_lim_model extends kpc_ref_model;
       end
       strobe_at[strobes] = s.cycle;
       strobes++;
+      begin
+        close_t c;
+        c.at = s.cycle + 4;
+        c.sum = win_base;
+        close_q.push_back(c);
+      end
       flag_wanted[s.cycle+3] = 1'b1;
       flag_wanted[s.cycle+4] = 1'b1;
       if (win_hist.size() > 8) void'(win_hist.pop_front());
@@ -360,13 +393,14 @@ class ind_lim_model extends kpc_ref_model;
   endfunction
 
   virtual function void report();
-    $display("%s: %0d checks, %0d errors, %0d cycles, %0d rail evaluations (%0d with code 0)", name, checks, errors,
-             cycles, evals, vzero_evals);
-    $display("%s: rail set %0d, clear %0d, hold %0d, %0d rises; socket set %0d, clear %0d, hold %0d, %0d rises, largest sum %0d",
-             name, rail_sets, rail_clears, rail_holds, rail_rises, sock_sets, sock_clears, sock_holds, sock_rises,
-             max_sum);
-    $display("%s: %0d socket sets by the projection alone, %0d holds by the projection alone, %0d changes of the sustained limit power",
-             name, proj_sets, proj_holds, lim_pwr_changes);
+    $display("%s: %0d checks, %0d errors, %0d cycles, %0d rail evaluations (%0d with code 0, %0d of them clearing a set flag)",
+             name, checks, errors, cycles, evals, vzero_evals, vzero_clears);
+    $display("%s: rail set %0d, clear %0d, hold %0d, %0d rises; socket set %0d, hold %0d, %0d rises, largest sum %0d",
+             name, rail_sets, rail_clears, rail_holds, rail_rises, sock_sets, sock_holds, sock_rises, max_sum);
+    $display("%s: %0d window closes, %0d releases of a set socket flag, %0d held over the release limit, %0d with a set winning",
+             name, closes, sock_clears, close_holds, close_set_wins);
+    $display("%s: %0d socket sets by the projection alone, %0d changes of the sustained limit power", name, proj_sets,
+             lim_pwr_changes);
     $display("%s: %0d rail evaluations at the boot code, %0d at a requested code below the acknowledged one", name,
              boot_evals, lowered_evals);
     $display("%s: %0d socket evaluations after a throttled window, %0d sets by the domain projection, %0d by the socket projection alone",

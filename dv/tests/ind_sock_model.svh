@@ -41,6 +41,13 @@ class ind_sock_model extends kpc_ref_model;
   } sock_eval_t;
   sock_eval_t sock_q[$];
 
+  // Window closes waiting for cycle s+4, with the socket current of their window
+  typedef struct {
+    longint unsigned at;
+    longint unsigned sum;
+  } close_t;
+  close_t close_q[$];
+
   // Sustained limit power, one domain read per cycle from reset
   typedef struct {
     longint unsigned at;
@@ -95,6 +102,7 @@ class ind_sock_model extends kpc_ref_model;
   longint unsigned evaluations = 0, zero_evals = 0, rail_sets = 0, rail_clears = 0, rail_over = 0;
   longint unsigned sock_sets = 0, sock_clears = 0, sock_rises = 0, all_rises = 0, partial_rises = 0, lone_rises = 0;
   longint unsigned zero_sock_sets = 0, zero_sock_clears = 0, lowered_evals = 0, boot_evals = 0;
+  longint unsigned closes = 0, close_holds = 0, close_set_wins = 0, zero_rail_clears = 0;
 
   function new(kpc_reg_ref regs, ind_capture cap);
     super.new("ind_sock_model");
@@ -114,6 +122,7 @@ class ind_sock_model extends kpc_ref_model;
     sock = 1'b0;
     flag_q.delete();
     sock_q.delete();
+    close_q.delete();
     lim_pwr_q.delete();
     since_reset = 0;
     win_base = 0;
@@ -156,6 +165,19 @@ class ind_sock_model extends kpc_ref_model;
     if (k == 0) return 1'b0;
     if (k >= 2) lo = flag_count_at[strobe_at[k-2]+3];
     return flag_count_at[strobe_at[k-1]+4] > lo;
+  endfunction
+
+  // Rail flag of a domain after the changes already decided
+  function bit rail_pending(int unsigned d);
+    bit v = rail[d];
+    foreach (flag_q[i]) if (flag_q[i].dom == int'(d)) v = flag_q[i].value;
+    return v;
+  endfunction
+
+  // Some domain at check code 0 in cycle t
+  function bit zero_domains(longint unsigned t);
+    foreach (rail[d]) if (u_at(d, t) == 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Check code of domain d in cycle t, 256 if that cycle is not known
@@ -225,53 +247,69 @@ class ind_sock_model extends kpc_ref_model;
       flag_wanted.delete(s.cycle);
     end
 
-    // Socket evaluations reach cycle 3 and read the platform limit and hysteresis
-    while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
-      sock_eval_t e = sock_q.pop_front();
-      longint unsigned lim = r.plat_cur_limit;
-      longint unsigned hy = r.glob.peak_hyst;
+    // Socket evaluations reach cycle 3 and take the platform limit and hysteresis registered in cycle 2
+    begin
+      ind_probe_t rp = cap.take(s.cycle - 1);
+      longint unsigned lim = rp.plat_cur_limit;
+      longint unsigned hy = rp.glob.peak_hyst;
       longint unsigned rel = (lim > hy) ? lim - hy : 0;
-      bit thr = throttled(e.win);
-      longint unsigned floor_n = thr ? 1 : 2;
-      longint dom_proj = 0;
-      longint proj;
-      bit proj_over, proj_low, dom_over, dom_low;
-
-      // Domain projections from their own records, scaled by 12 to stay whole
-      foreach (e.cur[d]) begin
-        longint unsigned k = (e.dom_count[d] > floor_n) ? e.dom_count[d] : floor_n;
-        longint p12 = 12 * longint'(e.dom_base[d]) + longint'(48 / k) * (longint'(e.cur[d]) - longint'(e.dom_base[d]));
-        if (p12 > 0) dom_proj += p12;
+      bit set_now = 1'b0;
+      if ((sock_q.size() > 0 && sock_q[0].at == s.cycle) || (close_q.size() > 0 && close_q[0].at == s.cycle)) begin
+        checks++;
+        if (!rp.valid || !rp.rst_n) error($sformatf("cycle %0d: no probe record of the cycle before", s.cycle));
       end
-      dom_over = dom_proj > 12 * longint'(lim);
-      dom_low = dom_proj <= 12 * longint'(rel);
+      while (sock_q.size() > 0 && sock_q[0].at == s.cycle) begin
+        sock_eval_t e = sock_q.pop_front();
+        bit thr = throttled(e.win);
+        longint unsigned floor_n = thr ? 1 : 2;
+        longint dom_proj = 0;
+        longint proj;
+        bit proj_over, dom_over;
 
-      // Socket projection counts only after a throttled window
-      proj = 32 * (longint'(e.sum) - longint'(e.base));
-      proj_over = thr && proj > longint'(e.count) * (longint'(lim) - longint'(e.base));
-      proj_low = !thr || proj <= longint'(e.count) * (longint'(rel) - longint'(e.base));
-      if (e.sum > lim || dom_over || proj_over) begin
-        flag_upd_t x;
-        x.at = s.cycle + 1;
-        x.dom = -1;
-        x.value = 1'b1;
-        flag_q.push_back(x);
-        sock_sets++;
-        if (!sock) begin
-          rise_t rr;
-          rr.win = e.win;
-          rr.sum_over = e.sum > lim;
-          rise_at[s.cycle+1] = rr;
-          if (e.zero_code) zero_sock_sets++;
+        // Domain projections from their own records, scaled by 12 to stay whole
+        foreach (e.cur[d]) begin
+          longint unsigned k = (e.dom_count[d] > floor_n) ? e.dom_count[d] : floor_n;
+          longint p12 = 12 * longint'(e.dom_base[d]) + longint'(48 / k) * (longint'(e.cur[d]) - longint'(e.dom_base[d]));
+          if (p12 > 0) dom_proj += p12;
         end
-      end else if (e.sum <= rel && dom_low && proj_low) begin
-        flag_upd_t x;
-        x.at = s.cycle + 1;
-        x.dom = -1;
-        x.value = 1'b0;
-        flag_q.push_back(x);
-        sock_clears++;
-        if (sock && e.zero_code) zero_sock_clears++;
+        dom_over = dom_proj > 12 * longint'(lim);
+
+        // Socket projection counts only after a throttled window
+        proj = 32 * (longint'(e.sum) - longint'(e.base));
+        proj_over = thr && proj > longint'(e.count) * (longint'(lim) - longint'(e.base));
+        if (e.sum > lim || dom_over || proj_over) begin
+          flag_upd_t x;
+          x.at = s.cycle + 1;
+          x.dom = -1;
+          x.value = 1'b1;
+          flag_q.push_back(x);
+          set_now = 1'b1;
+          sock_sets++;
+          if (!sock) begin
+            rise_t rr;
+            rr.win = e.win;
+            rr.sum_over = e.sum > lim;
+            rise_at[s.cycle+1] = rr;
+            if (e.zero_code) zero_sock_sets++;
+          end
+        end
+      end
+
+      // Release only at a window close, with the window's socket current at or below the release limit
+      while (close_q.size() > 0 && close_q[0].at == s.cycle) begin
+        close_t c = close_q.pop_front();
+        closes++;
+        if (c.sum > rel) close_holds++;
+        else if (set_now) close_set_wins++;
+        else begin
+          flag_upd_t x;
+          x.at = s.cycle + 1;
+          x.dom = -1;
+          x.value = 1'b0;
+          flag_q.push_back(x);
+          if (sock) sock_clears++;
+          if (sock && zero_domains(s.cycle)) zero_sock_clears++;
+        end
       end
     end
 
@@ -321,7 +359,14 @@ class ind_sock_model extends kpc_ref_model;
       if (!known[d]) boot_evals++;
       if (v < r.dom_state[d].vcode && known[d]) lowered_evals++;
       if (v == 0) begin
+        // Code 0 clears the rail flag
+        flag_upd_t x;
+        x.at = s.cycle + 4;
+        x.dom = d;
+        x.value = 1'b0;
+        flag_q.push_back(x);
         zero_evals++;
+        if (rail_pending(d)) zero_rail_clears++;
         cur[d] = 0;
       end else begin
         flag_upd_t x;
@@ -375,6 +420,12 @@ class ind_sock_model extends kpc_ref_model;
         dom_records[d] = 0;
       end
       strobe_at[strobes] = s.cycle;
+      begin
+        close_t c;
+        c.at = s.cycle + 4;
+        c.sum = sw;
+        close_q.push_back(c);
+      end
       flag_wanted[s.cycle+3] = 1'b1;
       flag_wanted[s.cycle+4] = 1'b1;
       last_strobe = s.cycle;
@@ -389,9 +440,11 @@ class ind_sock_model extends kpc_ref_model;
   virtual function void report();
     $display("%s: %0d checks, %0d errors, %0d evaluations (%0d at code 0, %0d at the boot code, %0d at a lowered code)",
              name, checks, errors, evaluations, zero_evals, boot_evals, lowered_evals);
-    $display("%s: rail set %0d, clear %0d; socket set %0d, clear %0d, %0d all-domain rises (%0d partial); code-0 evaluations set the socket flag %0d times and cleared it %0d times",
-             name, rail_sets, rail_clears, sock_sets, sock_clears, all_rises, partial_rises, zero_sock_sets,
-             zero_sock_clears);
+    $display("%s: rail set %0d, clear %0d, %0d set rail flags cleared at code 0; socket set %0d, %0d releases at %0d window closes (%0d held over the release limit, %0d set won), %0d all-domain rises (%0d partial)",
+             name, rail_sets, rail_clears, zero_rail_clears, sock_sets, sock_clears, closes, close_holds,
+             close_set_wins, all_rises, partial_rises);
+    $display("%s: code-0 evaluations set the socket flag %0d times, %0d releases with a domain at code 0", name,
+             zero_sock_sets, zero_sock_clears);
   endfunction
 endclass
 
