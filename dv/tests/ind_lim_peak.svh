@@ -57,8 +57,9 @@ class ind_lim_peak extends ind_test_base;
       check_current($urandom_range(0, MaxDomains - 1));
     end
     env.flush();
-    progress($sformatf("%s: %0d evaluations, rail set %0d clear %0d, socket set %0d clear %0d, %0d errors", what,
-                       lim.evals, lim.rail_sets, lim.rail_clears, lim.sock_sets, lim.sock_clears, lim.errors));
+    progress($sformatf("%s: %0d evaluations, rail set %0d clear %0d, socket set %0d, released %0d at %0d window closes, %0d errors",
+                       what, lim.evals, lim.rail_sets, lim.rail_clears, lim.sock_sets, lim.sock_clears, lim.closes,
+                       lim.errors));
   endtask
 
   virtual task run();
@@ -148,7 +149,10 @@ class ind_lim_peak extends ind_test_base;
     check(lim.rail_sets >= 50 && lim.rail_clears >= 50,
           $sformatf("rail rule exercised too little: %0d sets, %0d clears", lim.rail_sets, lim.rail_clears));
     check(lim.sock_sets >= 20 && lim.sock_clears >= 20,
-          $sformatf("socket rule exercised too little: %0d sets, %0d clears", lim.sock_sets, lim.sock_clears));
+          $sformatf("socket rule exercised too little: %0d sets, %0d releases at a window close", lim.sock_sets,
+                    lim.sock_clears));
+    check(lim.close_holds >= 20, $sformatf("socket flag held over the release limit at only %0d window closes",
+                                           lim.close_holds));
     check(lim.lim_pwr_changes >= 40, $sformatf("sustained limit power changed only %0d times", lim.lim_pwr_changes));
     check(ramp.throttled >= 2000, $sformatf("dispatch pins checked in %0d throttled core-cycles",
                                                           ramp.throttled));

@@ -8,6 +8,7 @@ class ind_lim_unknown_v extends ind_test_base;
   int unsigned acks = 0;
   int unsigned other_codes = 0;
   int unsigned raised[MaxDomains];
+  int unsigned raised_again[MaxDomains];
 
   function new(kpc_env env);
     super.new(env, "ind_lim_unknown_v");
@@ -19,13 +20,20 @@ class ind_lim_unknown_v extends ind_test_base;
   // Run with DVFS off and count throttled cycles per domain
   task automatic run_phase(int unsigned n);
     virtual kpc_pwr_probe_if p = kpc_ref_pkg::probe;
-    foreach (raised[d]) raised[d] = 0;
+    bit fell[MaxDomains];
+    foreach (raised[d]) begin
+      raised[d] = 0;
+      raised_again[d] = 0;
+      fell[d] = 1'b0;
+    end
     for (int k = 0; k < n; k++) begin
       @(posedge env.vif.clk);
       foreach (env.vif.vr_rsp[d]) if (env.vif.vr_rsp[d].ack) acks++;
       foreach (p.dom_state[d]) begin
         if (p.dom_state[d].vcode != 8'd255) other_codes++;
         if (p.seq_peak_thr[d]) raised[d]++;
+        if (p.seq_peak_thr[d] && fell[d]) raised_again[d]++;
+        if (!p.seq_peak_thr[d]) fell[d] = 1'b1;
       end
     end
     env.flush();
@@ -76,15 +84,20 @@ class ind_lim_unknown_v extends ind_test_base;
     end
     progress($sformatf("%0d sets and %0d clears at boot codes 100 and 200", lim.rail_sets - e0, lim.rail_clears - s0));
 
-    // Code 0 stands for no voltage, so the flags hold
-    progress("BOOT_VCODE 0 on domains 0 and 1: the flags hold");
+    // Code 0 stands for no voltage, so the first record at code 0 clears the throttled rail of domain 0
+    progress("BOOT_VCODE 0 on domains 0 and 1: domain 0 is released at its first record at code 0");
+    check(kpc_ref_pkg::probe.seq_peak_thr[0] === 1'b1, "domain 0 not throttled before BOOT_VCODE 0");
+    e0 = lim.vzero_clears;
     wr(dom_addr(0, LimBootVcodeOffset), 0);
     wr(dom_addr(1, LimBootVcodeOffset), 0);
     run_phase(2000);
-    check(raised[0] == 2000 && raised[1] == 0, $sformatf(
-          "boot code 0: domain 0 throttled in %0d and domain 1 in %0d of 2,000 cycles, expected held at 1 and 0",
-          raised[0], raised[1]));
+    check(raised[0] < 2000 && raised_again[0] == 0 && raised[1] == 0, $sformatf(
+          "boot code 0: domain 0 throttled in %0d of 2,000 cycles (%0d after a release) and domain 1 in %0d, expected released for good and never throttled",
+          raised[0], raised_again[0], raised[1]));
     check(lim.vzero_evals > 0, "no evaluation at code 0");
+    check(lim.vzero_clears > e0, "no set rail flag cleared by an evaluation at code 0");
+    progress($sformatf("boot code 0: domain 0 throttled for %0d cycles of the phase, %0d set flags cleared at code 0",
+                       raised[0], lim.vzero_clears - e0));
 
     check(acks == 0, $sformatf("%0d regulator acknowledges with DVFS off", acks));
     check(other_codes == 0, $sformatf("%0d domain-cycles with a state code other than 255", other_codes));

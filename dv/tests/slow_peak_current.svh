@@ -13,8 +13,8 @@ class slow_peak_current extends slow_test_base;
   // Per-window results
   bit exceed_prev[MaxDomains];
   bit sock_prev = 1'b0;
-  longint unsigned windows = 0, rail_exceed = 0, sock_exceed = 0, sock_double = 0, cur_reads = 0;
-  longint unsigned sock_windows = 0;
+  longint unsigned windows = 0, rail_exceed = 0, rail_double = 0, sock_exceed = 0, sock_double = 0, cur_reads = 0;
+  longint unsigned sock_windows = 0, sock_held = 0;
   int land_max = -100000;  // throttle cycle minus violating window end, worst case
   int sock_land_max = -100000;
   bit checking = 1'b0;
@@ -85,11 +85,21 @@ class slow_peak_current extends slow_test_base;
     return 1'b0;
   endfunction
 
+  // Throttle active in every cycle of the range, else the first cycle without it
+  function bit thr_all(int unsigned d, longint unsigned from, longint unsigned upto, output longint unsigned gap);
+    gap = from;
+    foreach (thr[d][i]) begin
+      if (thr[d][i].first <= gap && thr[d][i].last >= gap) gap = thr[d][i].last + 1;
+    end
+    return gap > upto;
+  endfunction
+
   // Evaluate every window at its strobe, check throttles one window plus 4 cycles later
   task automatic watch_windows();
     longint unsigned k = 1;
     bit pend_rail[MaxDomains];
     bit pend_sock = 1'b0;
+    bit pend_hold = 1'b0;
     longint unsigned pend_end = 0;
     foreach (pend_rail[d]) pend_rail[d] = 1'b0;
     foreach (exceed_prev[d]) exceed_prev[d] = 1'b0;
@@ -137,6 +147,7 @@ class slow_peak_current extends slow_test_base;
           cur_last[d] = c;
           sock += c;
           if (over) rail_exceed++;
+          if (over && exceed_prev[d]) rail_double++;
           check(!(over && exceed_prev[d]), $sformatf(
                 "domain %0d: current %0d above the peak limit %0d for two consecutive windows (ending %0d and %0d)",
                 d,
@@ -163,6 +174,7 @@ class slow_peak_current extends slow_test_base;
               ));
         sock_prev = sock_over;
         pend_sock = socket_phase && sock_over;
+        pend_hold = sock_over;
         pend_end  = ws;
       end else begin
         pend_end = 0;
@@ -170,8 +182,27 @@ class slow_peak_current extends slow_test_base;
       end
 
       // Socket throttle on every domain
+      if (pend_sock || pend_hold) while (env.vif.cycle < pend_end + window + 4 + 2) @(posedge env.vif.clk);
+
+      // A window over the platform limit keeps the socket flag from its close in cycle s+4 to the next
+      // close, so every dispatch pin stays at the throttle level from s+5 to one window later
+      if (pend_hold) begin
+        sock_held++;
+        foreach (thr[d]) begin
+          longint unsigned gap;
+          check(thr_all(d, pend_end + 5, pend_end + window + 5, gap), $sformatf(
+                "socket %0d above the platform limit %0d in the window ending at cycle %0d, domain %0d dispatch above the throttle level in cycle %0d, before the next close at %0d",
+                sock,
+                plat_limit,
+                pend_end,
+                d,
+                gap,
+                pend_end + window + 4
+                ));
+        end
+        pend_hold = 1'b0;
+      end
       if (pend_sock) begin
-        while (env.vif.cycle < pend_end + window + 4 + 2) @(posedge env.vif.clk);
         foreach (thr[d]) begin
           longint unsigned at;
           if (thr_seen(d, pend_end, pend_end + window + 4, at)) begin
@@ -342,5 +373,13 @@ class slow_peak_current extends slow_test_base;
              window + 4,
              cur_reads
              ));
+    progress($sformatf(
+             "socket: %0d windows above the platform limit followed by a window with every dispatch at the throttle level checked",
+             sock_held
+             ));
+    check(sock_held == sock_exceed, $sformatf(
+          "%0d windows above the platform limit, only %0d of them followed by the throttle check", sock_exceed,
+          sock_held));
+    progress($sformatf("consecutive over-limit pairs: rails %0d, socket %0d", rail_double, sock_double));
   endtask
 endclass
