@@ -364,9 +364,9 @@ class ind_sock_model extends kpc_ref_model;
         x.at = s.cycle + 4;
         x.dom = d;
         x.value = 1'b0;
+        if (rail_pending(d)) zero_rail_clears++;
         flag_q.push_back(x);
         zero_evals++;
-        if (rail_pending(d)) zero_rail_clears++;
         cur[d] = 0;
       end else begin
         flag_upd_t x;
