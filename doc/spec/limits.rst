@@ -409,13 +409,14 @@ there to prevent this, by catching window ``j`` from its first records.
 
 This needs a throttle of enough depth. Let ``W`` be the window length in
 cycles, ``Iu`` the socket current of the load without a throttle, and ``It``
-its socket current with every core at the peak-throttle dispatch level.
+its socket current with every core at the peak-throttle dispatch level, both
+averaged over the activity that the records of window ``j + 1`` report.
 ``It`` must be at or below ``M``. Otherwise no throttled window releases
 the flag, which is safe but holds the throttle. Let ``k`` be the number of
-cycles of window ``j`` from its start until the cores run at the
-peak-throttle level, which is 4 cycles after the record that sets the flag
-plus the time the cores take to follow ``peak_thr_o``. Window ``j + 1``
-stays at or below ``L`` if
+cycles of that activity, counted from the core strobes that start it, until
+the cores run at the peak-throttle level. That is the time to the record
+that sets the flag, 4 cycles more to ``peak_thr_o``, and the time the cores
+take to follow it. Window ``j + 1`` stays at or below ``L`` if
 
 ``k * Iu + (W - k) * It <= W * L``
 
