@@ -5,8 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the architecture. They worked concrete
 cases through the plan and reported the faults they could show. Later
 readings of the design against the requirements added the R cases: R-1 to
-R-6 are cases worked through the RTL, and R-7 to R-17 are
-findings from reading the RTL, its known issues and the independent checks. The table
+R-6 are cases worked through the RTL, R-7 to R-20 are
+findings from reading the RTL, its known issues and the independent checks,
+and R-21 to R-34 come from a search of the design for any flag, cap or
+state that only an event which it prevents itself could clear. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
 unless they name a unit testbench (``dv/unit/<unit>``).
@@ -404,9 +406,8 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        all 32 records, and a domain projection from its first record, count
        only in a window after one in which the socket flag was high, when the
        domains that have not reported still hold throttled currents.
-     - ``slow_sock_false`` (seeds 1 and 2), ``slow_peak_current`` (never over
-       the limit in two consecutive windows at seeds 1 to 8; seeds 9, 16 and
-       24 keep one such pair each and are listed as known failures),
+     - ``slow_sock_false`` (seeds 1 and 2), ``slow_peak_current`` (seeds 1
+       to 32, see R-19 for the pairs that this projection alone left),
        ``dv/unit/cur_lim`` (an early rise of two domains below the limit
        does not throttle, the same rise after a throttled window does, the
        domain projection at and above the limit and its release, a rail
@@ -424,3 +425,253 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        running. It then uses the latest close whose update has ended.
      - ``ind_lim_bucket_short`` (seeds 1 and 2, every allowance matched
        against the running sum and ``w`` of one close)
+   * - R-18
+     - High
+     - Full-size synthesis missed 400 MHz by 274.8 ps on one path. The
+       platform current limit entered the socket check behind the port's
+       500 ps input delay and went through the projection products
+       (``12 * L``, ``max(n, 8) * (L - B)``) to the flag in the same cycle.
+       The same path from the rail pipeline's domain register also failed
+       once the port delay was gone.
+     - The socket check registers the platform limit and the hysteresis
+       every cycle, so an evaluation reads them in cycle 2 of its record.
+       The rail pipeline names the domain of the next evaluation a cycle
+       early, and the sums of the other domains, the window base, the record
+       counts and the weighted domain base are formed in registers the cycle
+       before, so the evaluation cycle compares only constant multiples of
+       the new current with registered thresholds. The Current limits
+       chapter gives the new cycle.
+     - ``make synth`` (full size, no negative setup slack),
+       ``dv/unit/cur_lim`` (the limit changed between cycles 2 and 3 of an
+       evaluation, assertions that compare every precomputed operand with
+       its direct formula), ``ind_lim_peak`` (the model reads the limit in
+       cycle 2)
+   * - R-19
+     - High
+     - ``slow_peak_current`` had one pair of consecutive windows with the
+       socket over the platform limit at seeds 9, 16, 24 and 26. An early
+       projection set the flag, later records of the same window cleared it,
+       and the cores, released in mid-window, ran the rest of the window
+       unthrottled, so the window that reported that activity was over the
+       limit as well.
+     - The socket flag is released only at a window close whose socket
+       current is at or below ``M``, and a set in the close cycle wins. A
+       window that closes over ``L`` therefore keeps the flag through the
+       whole next window, and only the first window of an episode, or the
+       window after a first window caught late, can exceed ``L``. The
+       specification gives the argument and the throttle depth it assumes
+       (Current limits, Windows over the limit).
+     - ``slow_peak_current`` seeds 1 to 32 (0 consecutive pairs, rails and
+       socket, 841 socket windows over the limit, each followed by a window
+       with every dispatch at or below the throttle level), ``slow_sock_false``
+       seeds 1 and 2 (0 of 250 and 0 of 233, 0 of 250 and 0 of 250 windows),
+       ``ind_lim_peak`` (at least 20 releases and 20 closes held over ``M``
+       against the model), ``dv/unit/cur_lim`` (release at ``s + 4``, hold
+       over a close between ``M`` and ``L``, set winning in the close cycle)
+   * - R-20
+     - High
+     - A domain whose rail flag was 1 when its check code reached 0 stayed
+       throttled for ever. No evaluation at code 0 cleared the flag, and the
+       peak throttle held back the raise that would leave code 0 (BOOT_VCODE
+       0, or a floor ratio whose V/F entry and guardband are 0).
+     - Code 0 stands for no voltage, so the rail carries no current. An
+       evaluation at code 0 clears the rail flag and gives the domain
+       current 0.
+     - ``ind_lim_vcode0`` (BOOT_VCODE 0 before the first acknowledge, and
+       PROCHOT to a floor ratio whose entry is 0: the flag clears 4 cycles
+       after the first record at code 0, dispatch returns to 15, the domain
+       leaves code 0), ``ind_lim_unknown_v``, ``dv/unit/cur_lim``
+   * - R-21
+     - High
+     - The stuck rule compared the core's total estimate, whose leakage part
+       follows the sensor's own screened code and jumps to the leakage of
+       ``12'hFFF`` during a fault. With a leakage table of 0.4 W near 50 C
+       and 3 W at the top point, a sensor read 0 for 600 cycles under
+       PROCHOT. The code change that cleared the range fault took the
+       reference power with the top-point leakage, the next estimate was
+       2.6 W lower, and the healthy sensor, flat at code 1772 under a flat
+       0.90 W, was declared stuck 9.4 buckets later. A stuck fault clears only
+       at a code change, so after PROCHOT its domain stayed at the floor
+       ratio for good.
+     - The stuck rule watches the dynamic power, the total less
+       ``core_leak_i``, so no fault of the sensor moves the power it is
+       judged by.
+     - ``slow_hang_leak_fault`` (the case as written, no fault and the domain
+       back at ratio 20 after PROCHOT), the random-leakage drive of
+       ``dv/unit/therm``, ``ind_therm_model`` on the dynamic power,
+       ``slow_stuck_step``, ``slow_stuck_sensor``, ``cov_therm_raise``
+   * - R-22
+     - Low
+     - Stuck fault release. A stuck fault clears only at a code change.
+       Masking the sensor clears its reported flags, but the stuck state is
+       kept and reappears when the mask is cleared, and writing
+       STUCK.BUCKETS = 0 stops new faults without clearing a set one
+       (``stuck_next`` keeps ``stuck_q``). A truly frozen sensor therefore
+       holds its domain at the floor until it is masked, which is the
+       intended protection, but a user who turns the rule off keeps the
+       floor.
+     - A screening with STUCK.BUCKETS = 0 clears the stuck state and holds
+       the age at 0 (``stuck_off`` in ``kpc_therm``), so writing 0 clears a
+       stuck fault at the sensor's next screening and a rule turned on again
+       counts the full STUCK.BUCKETS from the write. Written into Thermal
+       protection, Stuck sensor rule and Faults, and into the STUCK
+       register. Assertion ``a_stuck_off_clears``.
+     - ``dv/unit/therm`` (``directed_rule_off``: fault and floor gone within
+       one screening round of the write, no fault for 15 buckets with the
+       rule off, stuck again at bucket 10 of 10 and not before; random
+       rewrites of STUCK.BUCKETS with a clear count checked),
+       ``slow_stuck_sensor`` (sensor 13 stuck, STUCK.BUCKETS written to 0,
+       domain 3 back at ratio 20, stuck again after the full count when
+       the rule comes back), ``ind_therm_screen`` (rule turned off with
+       frozen stuck sensors, ``ind_therm_model`` follows the new text),
+       ``slow_stuck_step`` (cleared by a code change)
+   * - R-23
+     - None
+     - Warn and trip with hysteresis, PROCHOT. Warn and trip set at the
+       threshold and clear at ``x + H`` below it. The floor that a trip
+       forces lowers the power, so a healthy sensor moves towards release,
+       and nothing in the design holds the code up. A threshold at or below
+       ``H`` never clears (documented). PROCHOT is an input with a symmetric
+       4-sample filter and no internal state that it can hold.
+     - None needed.
+     - Reading of ``kpc_therm`` and ``kpc_therm_prochot``;
+       ``slow_thermal_trip``, ``slow_floor_silent_vr``, ``ind_therm_screen``
+   * - R-24
+     - None
+     - Rail peak flag at a code above 0 and the raise hold. The hold blocks
+       only rules 2 and 3 (``raise_ok``), which add current, and never rules
+       F, S1 to S3, 1, 4 and 5, so a domain always reaches ``need(R)``. At any
+       code above 0 the check compares the domain's own current, so the flag
+       is released when the load falls to ``M``. With ``M = 0`` (limit at or
+       below PEAK_HYST) only ``P = 0`` releases it, which leakage prevents;
+       this is documented in Current limits, Rail check. The code-0 case is
+       R-20.
+     - None needed. A note that ``PEAK_HYST`` should stay below every limit
+       would help users.
+     - Reading of ``kpc_dvfs_fsm`` (``peak_hold``, ``raise_ok``, launch
+       rules) and DVFS sequencing, Raise holds; ``pwr_loop_peak_hold``,
+       ``ind_lim_peak``, ``ind_seq_rules``
+   * - R-25
+     - Medium
+     - Socket flag under the window-close release. The flag's consequences
+       (THROTTLE dispatch, no raises, PI held upward) only lower current, so
+       it cannot hold itself. But nothing lowers a ratio for a current limit,
+       because the PI steps down only for power over budget. If every core at
+       THROTTLE still draws more than ``M``, no close releases the flag and
+       the throttle lasts as long as the load, and above ``L`` the socket
+       stays over its limit.
+     - No change. The specification states the throttle depth that the
+       guarantee assumes (socket current at THROTTLE on every core at or
+       below ``M``) and that a shallower throttle holds the flag, which is
+       safe. The peak-throttle residency counters show a flag held over many
+       closes.
+     - Reading of the socket rule, ``kpc_ramp_lim`` (``throttle_cap``) and
+       the ``kpc_pi`` holds; ``slow_peak_current`` seeds 1 to 32 (every
+       episode released), ``slow_sock_false`` seeds 1 and 2
+   * - R-26
+     - None
+     - Peak raise-hold history. ``peak_acc_q`` clears at every period strobe
+       and ``peak_last_q`` takes it, so the hold ends one full period after
+       the last flagged cycle. It depends on no event that the hold blocks.
+     - None needed.
+     - Reading of ``kpc_dvfs_fsm`` lines 325 to 335; ``pwr_loop_peak_hold``
+   * - R-27
+     - None
+     - Budget guard caps. The cap never goes below 1 (``GuardMin`` in
+       ``kpc_pi``, ``a_guard_range``, ``GuardFloor`` in ``kpc_ramp_lim``), so
+       a capped core keeps dynamic power. Its claim is its average times
+       ``1 + HEADROOM/256``, so its budget exceeds its estimate and the cap
+       rises one step per window, and the PI hold stops only upward steps.
+       With HEADROOM = 0 in a partition whose budget is fully claimed, the
+       budget equals the core's own average, ``E < B`` never holds, and the
+       cap stays where it is while the partition stays at its budget.
+     - None needed for the case of a partition that gets room, decided by
+       simulation. With room every core is at its claim, so the residue is
+       spread (Budget allocation, Core phase) and ``B = a + e > E``. The cap
+       rose back to 15 in 4 and 5 periods after the other core dropped to
+       0.5 W, and in 3 periods after the demand rose to 8 W, with
+       GUARD_MARGIN 0.25 W and 0. In a full partition the split converged
+       to 2.000 W each with GUARD_MARGIN 0.25 W, but with GUARD_MARGIN 0 a
+       guarded core stayed at 1.28 to 1.31 W (caps 5 to 8) against 2.69 to
+       2.72 W for its equally loaded neighbour for 30 periods, because its
+       claim is its own average and the guard then dithers one cap step
+       around it. That is the claim rule as specified, not a hang of a
+       flag. To change it, the claim of a guarded core would have to reach
+       above its average (in ``kpc_alloc``), or a note in Budget guard
+       should tell users to keep HEADROOM or GUARD_MARGIN above the power of
+       one cap step.
+     - ``pwr_guard_room`` seeds 1 (GUARD_MARGIN 0.25 W) and 2
+       (GUARD_MARGIN 0): HEADROOM 0, cores 0 and 1 at 3 W in a 4 W
+       partition, both guarded, core 1 drops to 0.5 W and core 0 must be
+       at cap 15 for a whole period within 8 periods, then both guarded
+       again and the partition demand raised to 8 W with both at 15 within
+       8 periods. ``+SETTLE=30`` shows the full-partition split.
+       ``pwr_guard_release``, ``ind_guard_zero``, ``ind_pi_guard``
+   * - R-28
+     - None
+     - PI integrator holds. The hold flags collect over one period and are
+       copied and cleared at every strobe. A hold stops only upward steps, so
+       a partition over budget always steps down.
+     - None needed.
+     - Reading of ``kpc_pi``; ``pwr_guard_release``, ``ind_pi_guard``,
+       ``pwr_pi_scipy``
+   * - R-29
+     - None
+     - Droop stretch and the baseline table. The stretch hold blocks only
+       rule 3, the voltage may rise and lowerings run. The level falls when
+       the count reaches the leave threshold of the locked ratio, and the
+       thresholds take the larger entry only while ``f_busy`` is high. A
+       leave threshold of 64 or more never releases (documented).
+     - None needed.
+     - Reading of ``kpc_droop_resp``, ``kpc_dvfs_fsm`` and Droop response;
+       ``kpc_droop_*`` tests, ``ind_droop_edge``
+   * - R-30
+     - None
+     - Idle, wake and stagger. A limit of 0 in a window leaves the core not
+       idle, WAKE = 0 is refused, and THROTTLE = 0 is not latched. Each
+       domain grants one wake per stagger interval round robin, so every
+       requester is granted within four intervals, and a blocked core only
+       holds its ramp.
+     - None needed.
+     - Reading of ``kpc_ramp_lim``; ``kpc_idle_wake``, ``ind_idle_zero``,
+       ``ind_droop_ramp``, ``kpc_droop_wake_test``
+   * - R-31
+     - None
+     - Sequencer waits. Handshakes, the reset settle, a disable and the
+       enable raise wait only for a peer's acknowledge. With a silent
+       regulator DVFS_ACTIVE stays high and the V/F table stays closed until
+       reset, ``timeout_o`` reports it and rule F still lowers the clock.
+       This depends on an external fault, not on a flag of the design.
+     - None needed.
+     - Reading of ``kpc_dvfs_fsm`` and DVFS sequencing; ``slow_floor_silent_vr``,
+       ``slow_reset_raise``, ``kpc_reset_late_ack_test``, ``slow_vf_reenable``
+   * - R-32
+     - None
+     - Allocator busy and the period boundary. The allocator waits for the
+       period averages, which the estimator sends every period, and a strobe
+       while busy restarts it (asserted). The PI ignores a done while busy.
+       The timebase swap waits only for its divider, which a new timebase
+       write restarts.
+     - None needed.
+     - Reading of ``kpc_alloc``, ``kpc_pi``, ``kpc_cfg_timebase``;
+       ``kpc_reg_test``, ``ind_alloc_pi_busy``, the boundary-while-busy
+       assertion in every test
+   * - R-33
+     - None
+     - Interrupt status and register shadows. A status bit clears by W1C
+       once its cause has fallen, and IRQ_EN masks a standing cause. Pending
+       copies load at every period boundary. A counter read answers within
+       4 cycles and a read that gets no answer ends with SLVERR.
+     - None needed.
+     - Reading of ``kpc_telem`` and ``kpc_cfg_*``; ``cov_irq_causes``,
+       ``slow_telem``, ``kpc_reg_test``
+   * - R-34
+     - None
+     - Sustained cap. Each allowance is formed again from the ring at every
+       bucket, so a domain that draws less under a low cap raises its next
+       headroom, and old buckets leave after W. Only a domain whose leakage
+       current alone is above SUST_LIMIT keeps ``Q`` at 0, held up by
+       CAP_MIN.
+     - None needed.
+     - Reading of ``kpc_cur_lim_sust`` and Current limits, Sustained limit;
+       ``slow_sustained``, ``slow_sust_tenant``, ``ind_lim_bucket_short``
