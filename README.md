@@ -140,20 +140,20 @@ reset timebase unless the test says otherwise.
 | Estimator against a cycle model of the specification | exact | 0 mismatches in 15,846 and 15,818 records compared bit for bit, with idle flags, overwrite pulses, 381 window sums and 15 period averages per seed | `make test-top` (`ind_est_exact`) |
 | Sequencer launches against the decision rules | first matching rule in every cycle | 0 mismatches in 1,091,000 and 1,122,848 domain decisions, every rule reached | `make test-top` (`ind_seq_rules`) |
 | Budget guard caps and PI busy against a cycle model | exact | 0 mismatches over 100,865 cycles of 32 cores per seed | `make test-top` (`ind_pi_guard`) |
-| Peak-current flags, domain currents, check voltage and sustained limit power against an independent cycle model | as the current-limit rules state | exact in every cycle, 0 mismatches over 15,800 rail evaluations in 2 seeds, 92 of them at code 0 | `make test-top` (`ind_lim_peak`) |
+| Peak-current flags, domain currents, check voltage and sustained limit power against an independent cycle model | as the current-limit rules state | exact in every cycle, 0 mismatches over 15,800 rail evaluations in 2 seeds, 92 of them at code 0, 60 socket releases at 492 window closes and 97 closes held over the release limit | `make test-top` (`ind_lim_peak`) |
 | Dispatch pins against an independent ramp, idle and wake-stagger model | as the droop and ramp rules state | exact in every cycle from reset, 0 mismatches, 311 wake grants | `make test-top` (`ind_droop_ramp`, `ind_lim_peak`) |
 | Sensor screening, stuck rule, masks and PROCHOT filter against an independent model | as the thermal rules state | exact in every cycle, 0 mismatches, 130,532 screenings, 385 PROCHOT changes | `make test-top` (`ind_therm_screen`) |
 | Droop event counters against an independent model | as the droop and telemetry rules state | 0 mismatches, 1,179 and 1,003 reads bit for bit, 3,166 and 3,272 events | `make test-top` (`ind_droop_count`) |
 | Reset during a droop, strobes during reset, idle windows at a dispatch limit of 0 | as the reset, estimation and ramp rules state | 0 mismatches: 7 resets in droops with pins checked in every reset cycle, 1,550 and 1,726 strobes in reset ignored, 646 and 609 records of windows with a limit of 0 | `make test-top` (`ind_reset_droop`, `ind_reset_strobe`, `ind_idle_zero`) |
 | Budget guard at cap 0, capping-off strobes, an allocation ending while the PI loops run | as the PI and allocation rules state | 0 mismatches over 105k to 185k cycles per test and seed | `make test-top` (`ind_guard_zero`, `ind_cap_off`, `ind_alloc_pi_busy`) |
-| Buckets shorter than an allowance pass, voltage code 0 | every allowance from one close; code 0 neither sets nor clears a rail flag | 0 mismatches, 2,816 evaluations at code 0 | `make test-top` (`ind_lim_bucket_short`, `ind_lim_vcode0`) |
+| Buckets shorter than an allowance pass, voltage code 0 | every allowance from one close; an evaluation at code 0 clears the rail flag and never sets it | 0 mismatches, 198 closes, 2,656 evaluations at code 0, a throttled rail released at its first record at code 0 after BOOT_VCODE 0 and after PROCHOT to a floor entry of 0 | `make test-top` (`ind_lim_bucket_short`, `ind_lim_vcode0`) |
 | Sustained limit budget cap | the bucket's allowance at the present voltage, never above the limit power | exact against the model every cycle | `make test-top` (`slow_sustained`) |
 | Sustained cap after a 20% voltage fall in mid-bucket | grant within the allowance from the next period, moving average at or below the limit | 40 grants, worst 0.9998 of the allowance, moving average 19.98 A against 20 A (25.0 A against 20.0 A before the change) | `make test-top` (`slow_sust_vfall`) |
 | Rail booted at the lowest table voltage, DVFS off, load above the peak limit | throttle within one window plus 4 cycles, never over two windows running | throttle 16 cycles after the window end, 31 over-limit windows, none consecutive (120 consecutive before the change) | `make test-top` (`slow_rail_boot`) |
 | Load near the peak limit during a voltage lowering | never over the limit two windows running | throttle 160 cycles after the request, 0 consecutive (8 windows over without a throttle before the change) | `make test-top` (`slow_rail_vlower`) |
-| False socket throttles, random load on every domain, no complete window above 90% of the platform limit | at most 1% of windows | 0 of 233 and 0 of 250 windows (5.31% and 2.40% with the earlier projection) | `make test-top` (`slow_sock_false`, seeds 1 and 2) |
-| Peak current, rails | never over the peak limit two windows in a row | never, 163 to 176 domain-windows over the limit per seed | `make test-top` (`slow_peak_current`, seeds 1 to 8) |
-| Peak current, socket | never over the platform limit two windows in a row | never at seeds 1 to 8, 29 or 30 over-limit windows per seed; one pair at seeds 9, 16 and 24 (known issue) | `make test-top` (`slow_peak_current`, seeds 1 to 9, 16 and 24) |
+| False socket throttles, random load on every domain, no complete window above 90% of the platform limit | at most 1% of windows | 0 of 250 and 0 of 233 windows at seed 1, 0 of 250 and 0 of 250 at seed 2, with the release at window closes (5.31% and 2.40% with the first projection) | `make test-top` (`slow_sock_false`, seeds 1 and 2) |
+| Peak current, rails | never over the peak limit two windows in a row | never: 0 consecutive pairs over 32 seeds, 147 to 177 domain-windows over the limit per seed | `make test-top` (`slow_peak_current`, seeds 1 to 32) |
+| Peak current, socket | never over the platform limit two windows in a row | never: 0 consecutive pairs over 32 seeds, 24 to 29 over-limit windows per seed, every one followed by a window with every dispatch at or below the throttle level (4 pairs, at seeds 9, 16, 24 and 26, before the release at window closes) | `make test-top` (`slow_peak_current`, seeds 1 to 32) |
 | Peak throttle | within one window plus 4 cycles | by the end of the violating window | `make test-top` (`slow_peak_current`) |
 | Thermal trip to the floor ratio | within one control period (40,000 cycles) | 104 to 109 cycles | `make test-top` (`slow_thermal_trip`) |
 | Stuck sensor at a load step | healthy sensor never faulted | no fault; frozen sensor faulted after 10.2 buckets | `make test-top` (`slow_stuck_step`) |
@@ -164,7 +164,7 @@ reset timebase unless the test says otherwise.
 | Branch coverage | 90% | 98.5% (992 of 1,007), every unit 95.8% or more | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 29 rows: 26 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | **missed**: -274.8 ps worst setup slack, 1 of 86,412 endpoints violating (platform current limit input to the socket flag), next worst +116.6 ps, 399,460 cells | `make synth` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +464.2 ps worst setup slack, 0 of 86,722 endpoints violating (rail check voltage to the sustained limit power), 401,956 cells (-274.8 ps before the socket check registered the platform limit) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
 clean clone with an empty HOME and `CI=true` in 1,027 s (17 minutes) and
@@ -197,20 +197,20 @@ and the review fixes, the "after" column the design as it stands.
 | --- | ---: | ---: | ---: | ---: | ---: |
 | alloc | 79,650 | 74,907 | 10,717 | 9,982 | 9,811.2 |
 | cfg | 59,007 | 54,813 | 7,844 | 7,882 | 6,881.6 |
-| cur_lim | 24,070 | 38,072 | 2,653 | 3,013 | 4,747.7 |
+| cur_lim | 24,070 | 39,310 | 2,653 | 3,170 | 4,918.0 |
 | droop_fe | 23,616 | 25,376 | 2,304 | 2,304 | 3,501.5 |
 | droop_resp | 12,428 | 12,780 | 1,074 | 1,074 | 1,537.6 |
 | dvfs_seq | 24,465 | 35,965 | 665 | 1,162 | 3,728.2 |
 | pi | 19,231 | 19,179 | 845 | 845 | 2,216.5 |
 | pwr_est | 88,081 | 78,859 | 14,067 | 14,228 | 11,473.7 |
 | ramp_lim | 12,242 | 10,616 | 976 | 976 | 1,332.7 |
-| telem | 14,273 | 14,606 | 2,489 | 2,489 | 2,133.0 |
-| therm | 12,212 | 12,930 | 1,764 | 1,796 | 1,672.7 |
-| kpc_ram_sp (wrapper) | 20,882 | 21,276 | 4,224 | 4,224 | 4,543.0 |
+| telem | 14,273 | 14,733 | 2,489 | 2,489 | 2,138.4 |
+| therm | 12,212 | 13,867 | 1,764 | 1,796 | 1,753.9 |
+| kpc_ram_sp (wrapper) | 20,882 | 21,470 | 4,224 | 4,224 | 4,576.2 |
 | kpc_rst_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
 | kpc_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
 | kpc_top (glue) | 72 | 77 | 0 | 0 | 7.4 |
-| **Total** | 390,233 | 399,460 | 49,626 | 49,979 | 53,588.4 |
+| **Total** | 390,233 | 401,956 | 49,626 | 50,136 | 53,878.5 |
 
 The area cuts took 4,700 cells out of the allocator (a streamed search and one
 shared multiplier), 4,400 out of the configuration unit (byte strobes on the
@@ -219,9 +219,9 @@ leakage row read per cycle, one period-sum write port, the idle test on the
 captured limit). The review fixes added about the same back: the active V/F
 table and its checks at enable in the sequencer (11,500) and the exact rail
 currents with their reciprocal table in the current limiter (6,500). The
-total therefore stays near 400,000 cells (399,460 with the check voltage,
-the per-domain socket projection and the sustained cap at the present
-voltage), about four times the architecture's estimate of 100,000. What stays large, and why:
+total therefore stays near 400,000 cells (401,956 with the check voltage,
+the per-domain socket projection, its operands formed a cycle ahead and the
+sustained cap at the present voltage), about four times the architecture's estimate of 100,000. What stays large, and why:
 
 - The estimator's 8,192 capture flops and their one-hot read, because all 32
   cores can strobe in one cycle.
@@ -338,31 +338,27 @@ its ring macro, passes `make pnr` or `make pnr-full` on the released RTL.
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-- `make synth` fails at full size: -274.8 ps worst setup slack, on the one
-  path from `plat_cur_limit_i` to the socket flag, whose compare of the
-  per-domain socket projection with the limit follows the input port's
-  500 ps delay in the same cycle (depth 48). The next worst path, from the
-  rail pipeline to the socket projection sum, has +116.6 ps. The reduced
-  layout of `kpc_cur_lim_sock` passes with +109.77 ps because its sums are
-  over one domain. The fix is a register on the platform limit in the socket
-  check, which moves the cycle in which the limit is read from 3 to 2 and
-  so needs the specification and the independent models to follow.
-- `kpc_telem` is laid out clean (+622.07 ps setup, +17.89 ps hold worst)
-  from a synthesis of the layout top before the socket rework. Its RTL is
-  the same as released, but the synthesis of the released top maps it to
-  23,585 cells instead of 23,657, and that netlist was not laid out. The 16
-  other units pass `make pnr` on the released netlist.
-- The socket projection still lets one pair of consecutive windows exceed
-  the platform limit in `slow_peak_current` at seeds 9, 16 and 24 (seeds 1
-  to 8 pass), in the first windows of the socket phase. The earlier
-  projection had the same pairs and one more (seed 10). The three seeds are
-  in the test list as known failures.
-- A domain whose rail flag is 1 when its check voltage reaches code 0 stays
-  throttled, because no evaluation at code 0 clears the flag and the peak
-  throttle holds back the raise that would leave code 0. It needs a V/F
-  table or BOOT_VCODE entry of 0 (found by `ind_lim_vcode0`, which checks it
-  as specified).
-- The design is 399,460 cells, about four times the architecture's estimate
+- The socket guarantee holds by construction for every window after the
+  first of an episode. The window after a first window stays below the
+  platform limit only when the throttle is deep enough and the projections
+  catch the first window early enough, as the inequality in Current limits,
+  Windows over the limit states. A load that steps up only in the domains
+  that report last, or a peak-throttle level that leaves the socket above
+  the release limit, can still give two consecutive windows over the limit.
+  No test drives either case.
+- A set of the socket flag in the cycle of a window close, which wins over
+  the release, is reached only by the current-limit unit testbench. No
+  top-level test has a record in that cycle. Window strobes fewer than 4
+  cycles apart are covered by assertions but driven by no test.
+- With HEADROOM and GUARD_MARGIN both 0, a probe with two equally loaded
+  cores in a full partition saw the guarded core held at about 1.3 W
+  against 2.7 W for its neighbour for 30 periods, because its claim is its
+  own average and the guard dithers one cap step around it. With a margin
+  of 0.25 W the split reached 2.000 W each. This follows the claim rule as
+  specified and is not checked by any test.
+- `slow_hang_leak_fault` was written from the thermal rules by a reviewer
+  who had read the RTL, so it is not an independent test.
+- The design is 401,956 cells, about four times the architecture's estimate
   of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work
   was offset by the review fixes; see Area.
 - The telemetry counter array (exactly 4,096 bits) is on flops at every size,
