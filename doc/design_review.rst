@@ -463,7 +463,10 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        (Current limits, Windows over the limit).
      - ``slow_peak_current`` seeds 1 to 32 (0 consecutive pairs, rails and
        socket, 841 socket windows over the limit, each followed by a window
-       with every dispatch at or below the throttle level), ``slow_sock_false``
+       with every dispatch at or below the throttle level),
+       ``slow_sock_late_step`` seeds 1 and 2 (steps on the domains that
+       report last, 0 pairs in 24 episodes, the next window as the
+       specification's inequality predicts), ``slow_sock_false``
        seeds 1 and 2 (0 of 250 and 0 of 233, 0 of 250 and 0 of 250 windows),
        ``ind_lim_peak`` (at least 20 releases and 20 closes held over ``M``
        against the model), ``dv/unit/cur_lim`` (release at ``s + 4``, hold

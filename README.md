@@ -154,6 +154,7 @@ reset timebase unless the test says otherwise.
 | False socket throttles, random load on every domain, no complete window above 90% of the platform limit | at most 1% of windows | 0 of 250 and 0 of 233 windows at seed 1, 0 of 250 and 0 of 250 at seed 2, with the release at window closes (5.31% and 2.40% with the first projection) | `make test-top` (`slow_sock_false`, seeds 1 and 2) |
 | Peak current, rails | never over the peak limit two windows in a row | never: 0 consecutive pairs over 32 seeds, 147 to 177 domain-windows over the limit per seed | `make test-top` (`slow_peak_current`, seeds 1 to 32) |
 | Peak current, socket | never over the platform limit two windows in a row | never: 0 consecutive pairs over 32 seeds, 24 to 29 over-limit windows per seed, every one followed by a window with every dispatch at or below the throttle level (4 pairs, at seeds 9, 16, 24 and 26, before the release at window closes) | `make test-top` (`slow_peak_current`, seeds 1 to 32) |
+| Socket, load steps on the domains that report last, core strobes 20 to 240 cycles after the window strobe | never over the platform limit two windows in a row when the specification's throttle-depth inequality holds | 0 consecutive pairs in 24 episodes (12 per seed), caught 96 to 120 cycles after the domain 7 strobes, the window after each episode exactly as the inequality predicts | `make test-top` (`slow_sock_late_step`, seeds 1 and 2) |
 | Peak throttle | within one window plus 4 cycles | by the end of the violating window | `make test-top` (`slow_peak_current`) |
 | Thermal trip to the floor ratio | within one control period (40,000 cycles) | 104 to 109 cycles | `make test-top` (`slow_thermal_trip`) |
 | Stuck sensor at a load step | healthy sensor never faulted | no fault; frozen sensor faulted after 10.2 buckets | `make test-top` (`slow_stuck_step`) |
@@ -340,12 +341,14 @@ missed target or a weakness found by a test, a probe or reasoning.
 
 - The socket guarantee holds by construction for every window after the
   first of an episode. The window after a first window stays below the
-  platform limit only when the throttle is deep enough and the projections
-  catch the first window early enough, as the inequality in Current limits,
-  Windows over the limit states. A load that steps up only in the domains
-  that report last, or a peak-throttle level that leaves the socket above
-  the release limit, can still give two consecutive windows over the limit.
-  No test drives either case.
+  platform limit only when the throttle is deep enough for the inequality in
+  Current limits, Windows over the limit. `slow_sock_late_step` shows both
+  sides: with the inequality met, no pair of windows over the limit in 24
+  episodes; with a shallower throttle that breaks it (peak-throttle level 8),
+  the window after the first one was over the limit in every episode, at
+  4,148 to 4,346 against 4,000, as the inequality predicts. Records of one
+  core window that straddle a window strobe are outside the argument and
+  are not tested.
 - A set of the socket flag in the cycle of a window close, which wins over
   the release, is reached only by the current-limit unit testbench. No
   top-level test has a record in that cycle. Window strobes fewer than 4
