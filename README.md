@@ -103,7 +103,8 @@ make lint test elab coverage formal mutants
 | `make formal` | SymbiYosys proofs of `doc/formal.rst`, then the same properties as SVA in Verilator |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to its own copy of the tree, built without coverage, and run against its catching tests in table order up to the first kill |
 | `make synth` | Full-size synthesis with the OpenROAD flow on ASAP7, a slow-corner timing report and cells, flops and area per unit (not in CI) |
-| `make pnr` | Layout of the reduced top unit by unit with the OpenROAD flow, `PNR_JOBS` units at a time on `PNR_CORES` threads each, checked for routing, router DRC and setup and hold slack at WC and BC (not in CI) |
+| `make pnr` | Layout of the reduced top unit by unit, each unit synthesized on its own with the OpenROAD flow, `PNR_JOBS` units at a time on `PNR_CORES` threads each, checked for routing, router DRC and setup and hold slack at WC and BC (not in CI) |
+| `make pnr-netlists` | The per-unit synthesis of `make pnr` alone, with the cells and SHA-256 of every unit netlist (not in CI) |
 | `make pnr-full` | Layout of the sustained-limit unit at full size, its ring on the RAM macro, with the same configuration, constraints and checks, and the paths into and out of the macro timed at WC and BC (not in CI) |
 | `make gate` | The reduced top's synthesized netlist in Icarus with the ASAP7 cell models, from X through reset; fails on any unknown control output (not in CI) |
 | `make gate-smoke` | The same netlist: identification and register reads over AXI and a droop step on core 0 (not in CI) |
@@ -164,7 +165,7 @@ reset timebase unless the test says otherwise.
 | Line coverage | 90% | 99.5% (646 of 649 points), every unit 95% or more, 29 points excluded with reasons | `make coverage` |
 | Branch coverage | 90% | 98.5% (992 of 1,007), every unit 95.8% or more | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most 2) | 29 rows: 26 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +464.2 ps worst setup slack, 0 of 86,722 endpoints violating (rail check voltage to the sustained limit power), 401,956 cells (-274.8 ps before the socket check registered the platform limit) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
@@ -305,40 +306,58 @@ its netlist and no other. `make pnr-netlists` runs this synthesis alone. The
 SHA-256 of each netlist is written to the unit's check log and, with its
 cells and synthesis time, to `pnr/netlists/summary.txt` in the build folder.
 
-The rows above were laid out from netlists cut out of one synthesis of the
-whole layout top, in which the mapping of a unit depended on the rest of the
-top. In the last of those syntheses `kpc_telem` mapped to 23,585 cells where
-an earlier one of the same RTL gave 23,657. Its row is the layout of the
-earlier netlist, since its layout of 78 minutes did not fit in the time
-left.
+Every row above was laid out from its unit's netlist of the present RTL:
+the SHA-256 in each unit's check log equals that of `make pnr-netlists` on
+the present commit. The units were laid out in several batches of separate
+`make pnr` runs with `KPC_PNR_UNITS`, 2 threads each, up to 8 routes at a
+time. The first route of `kpc_pwr_est` was stopped by the memory killer in
+detailed routing (at 5.5 GB, with six routes at once), and the layouts of
+`kpc_pwr_est`, `kpc_alloc` and `kpc_cfg_tables` were then stopped to leave
+time for the final checks, so these three units have no layout of the
+released netlist. Their layouts of the earlier netlists, cut from one
+synthesis of the whole layout top, passed with +728.01 / +33.85,
++508.13 / +18.44 and +476.95 / +20.97 ps at WC (setup / hold).
 
-The reduced top's synthesized netlist of the released RTL passes `make gate`
-(0 cycles with an unknown control output in the 200 cycles after a reset
-from X) and `make gate-smoke` (identification and register reads, stretch
-level 3 within 3 cycles of the droop code, dispatch held at 15 in the reset
-stretch action), in 34 s and 47 s of simulation. `make gate-throttle` (40,330
-cycles, about 80 CPU-minutes) was not run on this netlist. It passed on the
-netlist of the earlier RTL, where the throttle action written to MODE took
-effect at the first period boundary with a level 0 limit of 14 at every
-dispatch port at edge 40,004, and a droop on core 0 limited its dispatch to
-3, and that of core 1 to 11 by propagation, within 4 cycles.
+The reduced top's synthesized netlist of the released RTL (142,104 cells)
+passes `make gate` (0 cycles with an unknown control output in the 200
+cycles after a reset from X), `make gate-smoke` (identification and register
+reads, stretch level 3 within 3 cycles of the droop code, dispatch held at
+15 in the reset stretch action) and `make gate-throttle` (the throttle
+action written to MODE in force at the first period boundary with a level 0
+limit of 14 at every dispatch port at edge 40,004, a droop on core 0
+limiting its dispatch to 3 and that of core 1 to 11 by propagation within 4
+edges, and the paced release at edges 67, 131 and 195 as expected, 0 cycles
+with an unknown control output in 40,330), in 68 s, 83 s and 5,112 s of
+simulation.
 
 ## Release status
 
-This is not release 1.0. Every feature is built, and lint, test, elab,
-coverage, formal and mutants pass in CI. No known data corruption or hang is
-open. Two release checks are not met on the released RTL: `make synth` misses
-400 MHz by 274.8 ps on one path, from the platform current limit input to
-the socket flag, and the layout of `kpc_telem` was made from an earlier
-synthesis of the same RTL, not from the released netlist (first two known
-issues). Every other unit, and the sustained-limit unit at full size with
-its ring macro, passes `make pnr` or `make pnr-full` on the released RTL.
+This is not release 1.0. Every feature is built, and no known data
+corruption or hang is open. On the present commit these checks pass:
+
+| Check | Figure | Target |
+| --- | --- | --- |
+| Full-size synthesis at 400 MHz | +464.2 ps worst setup slack, 401,956 cells | `make synth` |
+| Layout of the reduced top's units | 14 of 17 units pass from the released netlists | `make pnr` |
+| Layout of the sustained-limit unit at full size | pass (RTL unchanged since the run) | `make pnr-full` |
+| Gate level from X, smoke, throttle action | pass, pass, pass | `make gate`, `make gate-smoke`, `make gate-throttle` |
+| Lint, tests, elaboration, coverage, proofs, mutants | pass | `bash .ci/run` |
+
+One release check is not met: `kpc_pwr_est`, `kpc_alloc` and
+`kpc_cfg_tables` have no layout of the released netlists (see Layout and
+the first known issue). Their netlists depend only on their own RTL, which
+the release did not change, so their layouts can be run alone.
 
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
+- `kpc_pwr_est`, `kpc_alloc` and `kpc_cfg_tables` were not laid out from
+  the released netlists. The first route of `kpc_pwr_est` was stopped by the
+  memory killer with six routes at once, and the three were then stopped to
+  leave time for the final checks. Their last passes are on netlists cut
+  from one synthesis of the whole layout top.
 - The socket guarantee holds by construction for every window after the
   first of an episode. The window after a first window stays below the
   platform limit only when the throttle is deep enough for the inequality in
@@ -367,9 +386,10 @@ missed target or a weakness found by a test, a probe or reasoning.
 - The telemetry counter array (exactly 4,096 bits) is on flops at every size,
   about 21,000 cells, because `kpc_ram_sp` maps only arrays over 4,096 bits
   to a macro.
-- The mutant table has 29 rows in use: M10 left it because it does not
-  build, and M11 because its line is gone from the sustained-limit unit. No
-  new draw was made to bring the table back to 30 rows.
+- The mutant table has 30 rows in use. M10 left it because it does not
+  build, and M11 and M13 because their lines are gone from the
+  sustained-limit and thermal units. Two later draws added M32 (current
+  limits) and M33 (thermal unit) to bring it back to 30.
 - `.ci/run` has not been measured pinned to 2 cores (`taskset -c 0,1`). Its
   4,843 CPU-seconds on 8 cores put it at about 45 minutes there, against a
   target of under 60.
