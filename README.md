@@ -265,24 +265,24 @@ connected from M4 to M5, and its read and write paths timed at both corners.
 
 | Unit | Size | Cells synthesized | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
 | --- | --- | ---: | ---: | --- | --- | --- |
-| kpc_droop_fe | reduced | 793 | 1,079 | +991.30 / +21.12 | +1240.75 / +25.08 | pass |
-| kpc_droop_resp | reduced | 1,184 | 1,581 | +827.74 / +30.40 | +1376.43 / +18.92 | pass |
-| kpc_ramp_lim | reduced | 946 | 1,170 | +1057.24 / +44.74 | +1538.61 / +30.53 | pass |
-| kpc_therm | reduced | 1,548 | 2,035 | +1286.94 / +21.36 | +1646.07 / +8.00 | pass |
-| kpc_dvfs_seq | reduced | 6,504 | 7,712 | +303.81 / +31.33 | +1050.60 / +18.80 | pass |
-| kpc_cur_lim_sock | reduced | 2,416 | 2,782 | +109.77 / +18.00 | +1107.77 / +6.24 | pass |
-| kpc_cur_lim_rail | reduced | 8,160 | 8,649 | +735.05 / +42.72 | +1168.49 / +16.27 | pass |
-| kpc_cur_lim_sust | reduced, ring on flops | 19,911 | 20,755 | +412.81 / +29.46 | +1254.61 / +9.49 | pass |
-| kpc_cur_lim_sust | full, ring macro | 18,137 | 21,033 and the macro | +348.40 / +20.78 | +1213.24 / +6.19 | pass |
-| kpc_pi | reduced | 6,025 | 6,616 | +347.73 / +25.93 | +1223.70 / +19.24 | pass |
-| kpc_alloc | reduced | 18,369 | 22,228 | +508.13 / +18.44 | +1303.03 / +1.71 | pass |
-| kpc_pwr_est | reduced | 25,183 | 29,770 | +728.01 / +33.85 | +1591.00 / +8.58 | pass |
-| kpc_telem | reduced | 23,657 | 23,835 | +622.07 / +20.61 | +1299.74 / +17.89 | pass, on an earlier synthesis of the same RTL (see below) |
-| kpc_cfg_axi | reduced | 540 | 978 | +1137.65 / +21.61 | +1285.62 / +18.35 | pass |
-| kpc_cfg_decode | reduced | 138 | 207 | +1053.84 / +120.44 | +1269.87 / +73.12 | pass |
-| kpc_cfg_regs | reduced | 5,515 | 7,616 | +646.34 / +34.30 | +1080.30 / +13.41 | pass |
-| kpc_cfg_tables | reduced | 17,848 | 23,587 | +476.95 / +20.97 | +946.33 / +21.31 | pass |
-| kpc_cfg_read | reduced | 1,867 | 3,209 | +723.65 / +43.55 | +1098.27 / +26.99 | pass |
+| kpc_droop_fe | reduced | 819 | 1,105 | +989.80 / +22.94 | +1240.26 / +25.13 | pass |
+| kpc_droop_resp | reduced | 1,165 | 1,566 | +811.10 / +38.30 | +1376.75 / +18.39 | pass |
+| kpc_ramp_lim | reduced | 919 | 1,146 | +1017.54 / +43.86 | +1518.22 / +28.16 | pass |
+| kpc_therm | reduced | 1,603 | 2,123 | +1171.80 / +21.98 | +1593.05 / +9.30 | pass |
+| kpc_dvfs_seq | reduced | 6,660 | 7,809 | +371.50 / +22.36 | +1057.14 / +18.50 | pass |
+| kpc_cur_lim_sock | reduced | 2,847 | 3,337 | +495.78 / +21.32 | +1262.98 / +7.95 | pass |
+| kpc_cur_lim_rail | reduced | 8,208 | 8,706 | +789.51 / +51.77 | +1172.93 / +17.98 | pass |
+| kpc_cur_lim_sust | reduced | 20,363 | 21,142 | +430.60 / +33.77 | +1249.18 / +12.67 | pass |
+| kpc_cur_lim_sust | full, ring macro | 18,137 | 21,033 and the macro | +348.40 / +20.78 | +1213.24 / +6.19 | pass (RTL unchanged since, not repeated) |
+| kpc_pi | reduced | 5,881 | 6,457 | +356.82 / +36.39 | +1221.61 / +24.33 | pass |
+| kpc_alloc | reduced | 18,283 | | | | not laid out (see Release status) |
+| kpc_pwr_est | reduced | 25,276 | | | | not laid out (see Release status) |
+| kpc_telem | reduced | 23,444 | | | | not laid out (see Release status) |
+| kpc_cfg_axi | reduced | 536 | 976 | +1120.32 / +24.24 | +1275.60 / +18.32 | pass |
+| kpc_cfg_decode | reduced | 137 | 208 | +1084.86 / +120.26 | +1283.93 / +72.78 | pass |
+| kpc_cfg_regs | reduced | 5,280 | 7,403 | +872.59 / +22.74 | +1183.20 / +12.85 | pass |
+| kpc_cfg_tables | reduced | 17,857 | | | | not laid out (see Release status) |
+| kpc_cfg_read | reduced | 1,864 | 3,218 | +574.68 / +39.87 | +1024.08 / +27.28 | pass |
 
 In the full-size layout of the sustained-limit unit the worst paths of the
 macro are +834.02 ps of setup from its read port and +92.17 ps of hold into
@@ -306,19 +306,22 @@ its netlist and no other. `make pnr-netlists` runs this synthesis alone. The
 SHA-256 of each netlist is written to the unit's check log and, with its
 cells and synthesis time, to `pnr/netlists/summary.txt` in the build folder.
 
-Every row above was laid out from its unit's netlist of the present RTL:
+Every passing reduced-size row above was laid out from its unit's netlist of
+the present RTL:
 the SHA-256 in each unit's check log equals that of `make pnr-netlists` on
 the present commit. The units were laid out in several batches of separate
 `make pnr` runs with `KPC_PNR_UNITS`, 2 threads each, up to 8 routes at a
 time. The first route of `kpc_pwr_est` was stopped by the memory killer in
-detailed routing (at 5.5 GB, with six routes at once), and the layouts of
-`kpc_pwr_est`, `kpc_alloc` and `kpc_cfg_tables` were then stopped to leave
-time for the final checks, so these three units have no layout of the
-released netlist. Their layouts of the earlier netlists, cut from one
-synthesis of the whole layout top, passed with +728.01 / +33.85,
-+508.13 / +18.44 and +476.95 / +20.97 ps at WC (setup / hold).
+detailed routing (at 5.5 GB, with six routes at once). The layouts of
+`kpc_pwr_est`, `kpc_alloc`, `kpc_cfg_tables` and `kpc_telem` were then
+stopped to leave time for the final checks, `kpc_telem` in its fourth
+detailed-routing pass with 696 violations left, so these four units have no
+layout of the present netlists. Their layouts of the earlier netlists, cut
+from one synthesis of the whole layout top, passed with +728.01 / +33.85,
++508.13 / +18.44, +476.95 / +20.97 and +622.07 / +20.61 ps at WC
+(setup / hold).
 
-The reduced top's synthesized netlist of the released RTL (142,104 cells)
+The reduced top's synthesized netlist of the present RTL (142,104 cells)
 passes `make gate` (0 cycles with an unknown control output in the 200
 cycles after a reset from X), `make gate-smoke` (identification and register
 reads, stretch level 3 within 3 cycles of the droop code, dispatch held at
@@ -338,26 +341,26 @@ corruption or hang is open. On the present commit these checks pass:
 | Check | Figure | Target |
 | --- | --- | --- |
 | Full-size synthesis at 400 MHz | +464.2 ps worst setup slack, 401,956 cells | `make synth` |
-| Layout of the reduced top's units | 14 of 17 units pass from the released netlists | `make pnr` |
+| Layout of the reduced top's units | 13 of 17 units pass from the present netlists | `make pnr` |
 | Layout of the sustained-limit unit at full size | pass (RTL unchanged since the run) | `make pnr-full` |
 | Gate level from X, smoke, throttle action | pass, pass, pass | `make gate`, `make gate-smoke`, `make gate-throttle` |
 | Lint, tests, elaboration, coverage, proofs, mutants | pass | `bash .ci/run` |
 
-One release check is not met: `kpc_pwr_est`, `kpc_alloc` and
-`kpc_cfg_tables` have no layout of the released netlists (see Layout and
-the first known issue). Their netlists depend only on their own RTL, which
-the release did not change, so their layouts can be run alone.
+One release check is not met: `kpc_pwr_est`, `kpc_alloc`, `kpc_cfg_tables`
+and `kpc_telem` have no layout of the present netlists (see Layout and the
+first known issue). Their netlists depend only on their own RTL, which has
+not changed since, so their layouts can be run alone.
 
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-- `kpc_pwr_est`, `kpc_alloc` and `kpc_cfg_tables` were not laid out from
-  the released netlists. The first route of `kpc_pwr_est` was stopped by the
-  memory killer with six routes at once, and the three were then stopped to
-  leave time for the final checks. Their last passes are on netlists cut
-  from one synthesis of the whole layout top.
+- `kpc_pwr_est`, `kpc_alloc`, `kpc_cfg_tables` and `kpc_telem` were not
+  laid out from the present netlists. The first route of `kpc_pwr_est` was
+  stopped by the memory killer with six routes at once, and the four were
+  then stopped to leave time for the final checks. Their last passes are on
+  netlists cut from one synthesis of the whole layout top.
 - The socket guarantee holds by construction for every window after the
   first of an episode. The window after a first window stays below the
   platform limit only when the throttle is deep enough for the inequality in
