@@ -162,8 +162,8 @@ reset timebase unless the test says otherwise.
 | PROCHOT during a raise, silent regulator | floor reached | 159 cycles (bound from the specification 315) | `make test-top` (`slow_floor_silent_vr`) |
 | Voltage never below the V/F minimum | every cycle | 0 violations, monitor armed in every cycle including table changes between disable and enable | `make test-top` (`slow_dvfs_storm`, `slow_vf_reenable`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
-| Line coverage | 90% | 99.5% (646 of 649 points), every unit 95% or more, 29 points excluded with reasons | `make coverage` |
-| Branch coverage | 90% | 98.5% (992 of 1,007), every unit 95.8% or more | `make coverage` |
+| Line coverage | 90% | 99.5% (654 of 657 points), every unit 95% or more, 29 points excluded with reasons | `make coverage` |
+| Branch coverage | 90% | 98.5% (1,018 of 1,033), every unit 95.8% or more | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +464.2 ps worst setup slack, 0 of 86,722 endpoints violating (rail check voltage to the sustained limit power), 401,956 cells (-274.8 ps before the socket check registered the platform limit) | `make synth` |
