@@ -254,7 +254,7 @@ port delays, a fifth of the period on each side.
 
 Every unit is laid out at the reduced size, because that is the size at
 which the units of one top fit the flow and the machine (a detailed route
-of 20,000 to 25,000 cells takes 6 to 12 GB and about an hour here). At
+of 20,000 to 25,000 cells takes 6 to 13 GB and one to two hours here). At
 that size the per-core, per-domain and per-partition arrays are narrower, so
 the multiplexers and sums over them are shallower than at full size; the
 full-size paths are timed by `make synth` before placement. The
@@ -275,13 +275,13 @@ connected from M4 to M5, and its read and write paths timed at both corners.
 | kpc_cur_lim_sust | reduced | 20,363 | 21,142 | +430.60 / +33.77 | +1249.18 / +12.67 | pass |
 | kpc_cur_lim_sust | full, ring macro | 18,137 | 21,033 and the macro | +348.40 / +20.78 | +1213.24 / +6.19 | pass (RTL unchanged since, not repeated) |
 | kpc_pi | reduced | 5,881 | 6,457 | +356.82 / +36.39 | +1221.61 / +24.33 | pass |
-| kpc_alloc | reduced | 18,283 | | | | not laid out (see Release status) |
-| kpc_pwr_est | reduced | 25,276 | | | | not laid out (see Release status) |
-| kpc_telem | reduced | 23,444 | | | | not laid out (see Release status) |
+| kpc_alloc | reduced | 18,283 | 22,158 | +359.63 / +21.59 | +1242.07 / +3.43 | pass |
+| kpc_pwr_est | reduced | 25,276 | 29,966 | +786.55 / +48.03 | +1591.57 / +10.70 | pass |
+| kpc_telem | reduced | 23,444 | 23,705 | +564.55 / +15.98 | +1328.85 / +18.45 | pass |
 | kpc_cfg_axi | reduced | 536 | 976 | +1120.32 / +24.24 | +1275.60 / +18.32 | pass |
 | kpc_cfg_decode | reduced | 137 | 208 | +1084.86 / +120.26 | +1283.93 / +72.78 | pass |
 | kpc_cfg_regs | reduced | 5,280 | 7,403 | +872.59 / +22.74 | +1183.20 / +12.85 | pass |
-| kpc_cfg_tables | reduced | 17,857 | | | | not laid out (see Release status) |
+| kpc_cfg_tables | reduced | 17,857 | 23,539 | +486.66 / +74.33 | +976.75 / +27.02 | pass |
 | kpc_cfg_read | reduced | 1,864 | 3,218 | +574.68 / +39.87 | +1024.08 / +27.28 | pass |
 
 In the full-size layout of the sustained-limit unit the worst paths of the
@@ -306,20 +306,16 @@ its netlist and no other. `make pnr-netlists` runs this synthesis alone. The
 SHA-256 of each netlist is written to the unit's check log and, with its
 cells and synthesis time, to `pnr/netlists/summary.txt` in the build folder.
 
-Every passing reduced-size row above was laid out from its unit's netlist of
-the present RTL:
-the SHA-256 in each unit's check log equals that of `make pnr-netlists` on
-the present commit. The units were laid out in several batches of separate
-`make pnr` runs with `KPC_PNR_UNITS`, 2 threads each, up to 8 routes at a
-time. The first route of `kpc_pwr_est` was stopped by the memory killer in
-detailed routing (at 5.5 GB, with six routes at once). The layouts of
-`kpc_pwr_est`, `kpc_alloc`, `kpc_cfg_tables` and `kpc_telem` were then
-stopped to leave time for the final checks, `kpc_telem` in its fourth
-detailed-routing pass with 696 violations left, so these four units have no
-layout of the present netlists. Their layouts of the earlier netlists, cut
-from one synthesis of the whole layout top, passed with +728.01 / +33.85,
-+508.13 / +18.44, +476.95 / +20.97 and +622.07 / +20.61 ps at WC
-(setup / hold).
+Every reduced-size row above was laid out from its unit's netlist of the
+present RTL: the SHA-256 in each unit's check log equals that of
+`make pnr-netlists` on the present commit. The units were laid out in several
+batches of separate `make pnr` runs with `KPC_PNR_UNITS`, 2 or 3 threads
+each. A detailed route of one of the four largest units takes 6 to 12 GB
+(`kpc_pwr_est` peaked at 12.6 GB), so at most three of them can route at
+once on this 24 GB machine. An earlier route of `kpc_pwr_est` was stopped
+by the memory killer with six routes at once, and one of `kpc_telem` was
+stopped for time in its fourth detailed-routing pass. Both were laid out
+again from the present netlists and pass.
 
 The reduced top's synthesized netlist of the present RTL (142,104 cells)
 passes `make gate` (0 cycles with an unknown control output in the 200
@@ -335,32 +331,23 @@ simulation.
 
 ## Release status
 
-This is not release 1.0. Every feature is built, and no known data
-corruption or hang is open. On the present commit these checks pass:
+This is release 1.0. Every feature of the requirements is built, no known
+data corruption or hang is open, and these checks pass on the release
+commit:
 
 | Check | Figure | Target |
 | --- | --- | --- |
-| Full-size synthesis at 400 MHz | +464.2 ps worst setup slack, 401,956 cells | `make synth` |
-| Layout of the reduced top's units | 13 of 17 units pass from the present netlists | `make pnr` |
-| Layout of the sustained-limit unit at full size | pass (RTL unchanged since the run) | `make pnr-full` |
-| Gate level from X, smoke, throttle action | pass, pass, pass | `make gate`, `make gate-smoke`, `make gate-throttle` |
-| Lint, tests, elaboration, coverage, proofs, mutants | pass | `bash .ci/run` |
-
-One release check is not met: `kpc_pwr_est`, `kpc_alloc`, `kpc_cfg_tables`
-and `kpc_telem` have no layout of the present netlists (see Layout and the
-first known issue). Their netlists depend only on their own RTL, which has
-not changed since, so their layouts can be run alone.
+| Full-size synthesis at 400 MHz | +464.2 ps worst setup slack, 0 of 86,722 endpoints violating, 401,956 cells | `make synth` |
+| Layout of the reduced top's units | 17 of 17 units pass from the present netlists, worst WC setup +356.82 ps (`kpc_pi`), worst hold +3.43 ps (`kpc_alloc`, BC) | `make pnr` |
+| Layout of the sustained-limit unit at full size, ring on the RAM macro | pass, +348.40 / +20.78 ps at WC (RTL unchanged since the run) | `make pnr-full` |
+| Gate level from X, smoke, throttle action | pass, pass, pass (68 s, 83 s and 5,112 s of simulation) | `make gate`, `make gate-smoke`, `make gate-throttle` |
+| Lint, tests, elaboration, coverage, proofs, mutants | pass from a clean clone: 139 top-level tests, 8 unit testbenches, every proof, 30 mutant rows | `bash .ci/run` |
 
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-- `kpc_pwr_est`, `kpc_alloc`, `kpc_cfg_tables` and `kpc_telem` were not
-  laid out from the present netlists. The first route of `kpc_pwr_est` was
-  stopped by the memory killer with six routes at once, and the four were
-  then stopped to leave time for the final checks. Their last passes are on
-  netlists cut from one synthesis of the whole layout top.
 - The socket guarantee holds by construction for every window after the
   first of an episode. The window after a first window stays below the
   platform limit only when the throttle is deep enough for the inequality in
