@@ -80,6 +80,20 @@ package kpc_pkg;
   localparam int unsigned SustWindowW = 7;  // 1 to 64 buckets
   localparam int unsigned PartCountW = 4;  // 1 to 8 partitions in use
 
+  // Droop prediction
+  localparam int unsigned PredLevels = NumLevels - 1;  // table entries, levels 1 to 3
+  localparam int unsigned PredFastW = 3;
+  localparam int unsigned PredSlowW = 4;
+  localparam int unsigned PredFastMax = 4;
+  localparam int unsigned PredSlowMax = 8;
+  localparam int unsigned PredMaskW = 8;
+  localparam int unsigned PredThrW = 10;  // 1/16 slot
+  localparam int unsigned PredFastAccW = DispW + PredFastMax;
+  localparam int unsigned PredSlowAccW = DispW + PredSlowMax;
+  localparam int unsigned PredFracW = 8;  // rise in 2^-8 slot
+  localparam int unsigned PredAvgW = DispW + PredFracW;  // saturated average term
+  localparam int unsigned PredRiseW = PredAvgW + 1;  // signed rise of one core
+
   typedef logic [PwrCoreW-1:0] pwr_core_t;
   typedef logic [PwrW-1:0] pwr_t;
   typedef logic [EnergyW-1:0] energy_t;
@@ -103,6 +117,10 @@ package kpc_pkg;
   typedef logic [BucketCountW-1:0] bucket_count_t;
   typedef logic [SustWindowW-1:0] sust_window_t;
   typedef logic [PartCountW-1:0] part_count_t;
+  typedef logic [PredFastW-1:0] pred_fast_t;
+  typedef logic [PredSlowW-1:0] pred_slow_t;
+  typedef logic [PredMaskW-1:0] pred_mask_t;
+  typedef logic [PredThrW-1:0] pred_thr_t;
   typedef logic [CoreIdxW-1:0] core_idx_t;
   typedef logic [DomIdxW-1:0] dom_idx_t;
   typedef logic [PartIdxW-1:0] part_idx_t;
@@ -208,6 +226,7 @@ package kpc_pkg;
     logic [NumTapsFixed-1:0]                droop_code;
     logic                                   evt_valid;
     logic [NumEventsFixed-1:0][DeltaW-1:0]  evt_delta;
+    disp_t                                  slots;  // dispatch slots used in the cycle
   } core_in_t;
 
   typedef struct packed {
@@ -294,6 +313,11 @@ package kpc_pkg;
     cur_t                      peak_hyst;
     sust_window_t              sust_window;
     irq_vec_t                  irq_en;
+    logic                      pred_en;
+    pred_fast_t                pred_fast_shift;
+    pred_slow_t                pred_slow_shift;
+    pred_mask_t                pred_mask;
+    logic [PredLevels-1:0][DispW-1:0] pred_disp;  // index 0 is level 1
   } glob_regs_t;
 
   // Per-domain registers
@@ -308,6 +332,9 @@ package kpc_pkg;
     cur_t                                sust_limit;
     pwr_t                                cap_min;
     pwr_t                                cap_max;
+    time_t                               pred_hold;
+    pred_thr_t                           pred_thr;
+    level_t                              pred_entry;
   } dom_regs_t;
 
   // Per-partition registers (active copies)
@@ -415,10 +442,11 @@ package kpc_pkg;
   localparam map_addr_t MapPartSize = 16'h8000;
   localparam map_addr_t MapPartStride = 16'h1000;
 
-  // Registers per block, the writable ones first, except BOOT_VCODE, the one
-  // writable domain word after the read-only ones
-  localparam int unsigned MapGlobWords = 35;
-  localparam int unsigned MapDomWords = 15;
+  // Registers per block, the writable ones first, except the words added
+  // after the read-only ones (BOOT_VCODE and PRED of a domain, the prediction
+  // words of the global block)
+  localparam int unsigned MapGlobWords = 38;
+  localparam int unsigned MapDomWords = 16;
   localparam int unsigned MapDomRwWords = 8;
   localparam int unsigned MapPageWords = 10;
   localparam int unsigned MapPageRwWords = 5;
@@ -459,6 +487,9 @@ package kpc_pkg;
   localparam map_word_t GwTrip = 6'd32;
   localparam map_word_t GwFault = 6'd33;
   localparam map_word_t GwOverrun = 6'd34;
+  localparam map_word_t GwPredShift = 6'd35;
+  localparam map_word_t GwPredMask = 6'd36;
+  localparam map_word_t GwPredDisp = 6'd37;
 
   // Domain registers
   localparam map_word_t DwHoldTime = 6'd0;
@@ -476,6 +507,7 @@ package kpc_pkg;
   localparam map_word_t DwCurrent = 6'd12;
   localparam map_word_t DwPower = 6'd13;
   localparam map_word_t DwBootVcode = 6'd14;
+  localparam map_word_t DwPred = 6'd15;
 
   // Core register groups
   localparam int unsigned CgMap = 0;
@@ -503,6 +535,7 @@ package kpc_pkg;
   localparam int unsigned ModePolicyLsb = 0;
   localparam int unsigned ModeActionLsb = 4;
   localparam int unsigned ModePartsLsb = 8;
+  localparam int unsigned ModePredEnLsb = 12;
   localparam int unsigned StatusAllocBusyLsb = 0;
   localparam int unsigned StatusPiBusyLsb = 1;
   localparam int unsigned StatusDvfsActiveLsb = 2;
@@ -534,6 +567,12 @@ package kpc_pkg;
   localparam int unsigned SensorWarnLsb = 0;
   localparam int unsigned SensorTripLsb = 16;
   localparam int unsigned SensorMaskLsb = 31;
+  localparam int unsigned PredFastLsb = 0;
+  localparam int unsigned PredSlowLsb = 8;
+  localparam int unsigned PredDispStride = 4;  // level 1 at bit 0
+  localparam int unsigned PredHoldLsb = 0;
+  localparam int unsigned PredThrLsb = 16;
+  localparam int unsigned PredEntryLsb = 28;
 
   // Fixed values
   localparam logic [AxiDataW-1:0] MapIdValue = 32'h4B50_4301;
