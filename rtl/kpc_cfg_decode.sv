@@ -57,7 +57,8 @@ module kpc_cfg_decode
       dec.block = BlkGlob;
       dec.word = map_word_t'(word_of(offset, MapGlobSize));
       dec.hit = dec.word < map_word_t'(MapGlobWords);
-      dec.writable = !(dec.word inside {GwId, GwStatus, GwRecip}) && (dec.word < GwSocketPwr);
+      dec.writable = (!(dec.word inside {GwId, GwStatus, GwRecip}) && (dec.word < GwSocketPwr)) ||
+          (dec.word inside {GwPredShift, GwPredMask, GwPredDisp});
     end else if (in_block(addr_i, MapSensorBase, MapSensorSize)) begin
       offset       = addr_i - MapSensorBase;
       dec.block    = BlkSensor;
@@ -70,7 +71,7 @@ module kpc_cfg_decode
       dec.unit     = map_unit_t'(offset >> DomUnitLsb);
       dec.word     = map_word_t'(word_of(offset, MapDomStride));
       dec.hit      = (32'(dec.unit) < ND) && (dec.word < map_word_t'(MapDomWords));
-      dec.writable = (dec.word < map_word_t'(MapDomRwWords)) || (dec.word == DwBootVcode);
+      dec.writable = (dec.word < map_word_t'(MapDomRwWords)) || (dec.word >= DwBootVcode);
     end else if (in_block(addr_i, MapCoreBase, MapCoreSize)) begin
       offset       = addr_i - MapCoreBase;
       dec.block    = BlkCore;

@@ -103,7 +103,8 @@ module kpc_cfg_read
         place(32'(glob_i.cap_en), CtrlCapEnLsb) | place(32'(glob_i.dvfs_en), CtrlDvfsEnLsb) |
         place(32'(glob_i.guard_en), CtrlGuardEnLsb);
     glob_view[GwMode] = place(32'(glob_i.policy), ModePolicyLsb) |
-        place(32'(glob_i.action), ModeActionLsb) | place(32'(glob_i.parts_in_use), ModePartsLsb);
+        place(32'(glob_i.action), ModeActionLsb) | place(32'(glob_i.parts_in_use), ModePartsLsb) |
+        place(32'(glob_i.pred_en), ModePredEnLsb);
     glob_view[GwStatus] = place(32'(alloc_busy_i), StatusAllocBusyLsb) |
         place(32'(pi_busy_i), StatusPiBusyLsb) | place(32'(dvfs_active_i), StatusDvfsActiveLsb) |
         place(32'(prochot_i), StatusProchotLsb) | place(32'(socket_oversub_i), StatusOversubLsb) |
@@ -143,6 +144,12 @@ module kpc_cfg_read
     glob_view[GwTrip] = 32'(trip_i);
     glob_view[GwFault] = 32'(fault_i);
     glob_view[GwOverrun] = 32'(overrun_i);
+    glob_view[GwPredShift] = place(32'(glob_i.pred_fast_shift), PredFastLsb) |
+        place(32'(glob_i.pred_slow_shift), PredSlowLsb);
+    glob_view[GwPredMask] = 32'(glob_i.pred_mask);
+    for (int l = 0; l < PredLevels; l++) begin
+      glob_view[GwPredDisp] |= place(32'(glob_i.pred_disp[l]), l * PredDispStride);
+    end
   end
 
   always_comb begin
@@ -173,6 +180,8 @@ module kpc_cfg_read
       dom_view[d][DwCurrent] = 32'(dom_cur_i[d]);
       dom_view[d][DwPower] = 32'(dom_pwr_i[d]);
       dom_view[d][DwBootVcode] = 32'(dom_boot_vcode_i[d]);
+      dom_view[d][DwPred] = place(32'(dom_i[d].pred_hold), PredHoldLsb) |
+          place(32'(dom_i[d].pred_thr), PredThrLsb) | place(32'(dom_i[d].pred_entry), PredEntryLsb);
     end
   end
 

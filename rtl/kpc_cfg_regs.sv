@@ -80,7 +80,12 @@ module kpc_cfg_regs
       stuck_delta: 16'h0800,
       peak_hyst: 16'h0040,
       sust_window: 7'd16,
-      irq_en: '0
+      irq_en: '0,
+      pred_en: 1'b0,
+      pred_fast_shift: 3'd2,
+      pred_slow_shift: 4'd5,
+      pred_mask: 8'd16,
+      pred_disp: {4'd8, 4'd10, 4'd12}
   };
 
   localparam dom_regs_t DomReset = '{
@@ -93,7 +98,10 @@ module kpc_cfg_regs
       peak_limit: '1,
       sust_limit: '1,
       cap_min: '0,
-      cap_max: '1
+      cap_max: '1,
+      pred_hold: 16'd64,
+      pred_thr: 10'd78,
+      pred_entry: 2'd2
   };
 
   // Boot rail voltage, the lowest code of the reset V/F table
@@ -107,6 +115,7 @@ module kpc_cfg_regs
   glob_regs_t           glob_q;
   policy_e              act_policy_q;
   action_e              act_action_q;
+  logic                 act_pred_en_q;
   part_count_t          act_parts_q;
   pwr_t                 act_socket_limit_q;
   gain_t                act_kp_q;
@@ -198,6 +207,8 @@ module kpc_cfg_regs
   time_t        bucket_new;
   sust_window_t sust_new;
   disp_t        wake_new;
+  pred_fast_t   pred_fast_new;
+  pred_slow_t   pred_slow_new;
 
   assign dvfs_en_new = 1'(field(32'(glob_q.dvfs_en), CtrlDvfsEnLsb));
   assign policy_new = policy_e'(field(32'(glob_q.policy), ModePolicyLsb));
@@ -206,6 +217,8 @@ module kpc_cfg_regs
   assign bucket_new = time_t'(field(32'(glob_q.bucket_windows), 0));
   assign sust_new = sust_window_t'(field(32'(glob_q.sust_window), 0));
   assign wake_new = disp_t'(field(32'(glob_q.wake_level), DispatchWakeLsb));
+  assign pred_fast_new = pred_fast_t'(field(32'(glob_q.pred_fast_shift), PredFastLsb));
+  assign pred_slow_new = pred_slow_t'(field(32'(glob_q.pred_slow_shift), PredSlowLsb));
 
   // Check the timebase candidate a cycle ahead of the commit. The pending
   // window is never below MinWindowCycles, so a period write needs no window check.
@@ -248,6 +261,9 @@ module kpc_cfg_regs
         GwBucket: value_err = bucket_new == '0;
         GwSustWindow: value_err = (sust_new == '0) || (32'(sust_new) > SustWindowMax);
         GwDispatchLevels: value_err = wake_new == '0;
+        GwPredShift:
+        value_err = (32'(pred_fast_new) > PredFastMax) || (pred_slow_new == '0) ||
+            (32'(pred_slow_new) > PredSlowMax) || (32'(pred_slow_new) <= 32'(pred_fast_new));
         default: value_err = 1'b0;
       endcase
     end else if (wr_dec_i.block == BlkVf) begin
@@ -276,6 +292,7 @@ module kpc_cfg_regs
           glob_q.policy       <= policy_new;
           glob_q.action       <= action_new;
           glob_q.parts_in_use <= parts_new;
+          glob_q.pred_en      <= 1'(field(32'(glob_q.pred_en), ModePredEnLsb));
         end
         GwWindow: glob_q.window_cycles <= window_new;
         GwPeriod: glob_q.period_windows <= period_new;
@@ -316,6 +333,16 @@ module kpc_cfg_regs
         GwPeakHyst: glob_q.peak_hyst <= cur_t'(field(32'(glob_q.peak_hyst), 0));
         GwSustWindow: glob_q.sust_window <= sust_new;
         GwIrqEn: glob_q.irq_en <= irq_vec_t'(field(32'(glob_q.irq_en), 0));
+        GwPredShift: begin
+          glob_q.pred_fast_shift <= pred_fast_new;
+          glob_q.pred_slow_shift <= pred_slow_new;
+        end
+        GwPredMask: glob_q.pred_mask <= pred_mask_t'(field(32'(glob_q.pred_mask), 0));
+        GwPredDisp: begin
+          for (int l = 0; l < PredLevels; l++) begin
+            glob_q.pred_disp[l] <= disp_t'(field(32'(glob_q.pred_disp[l]), l * PredDispStride));
+          end
+        end
         default: ;
       endcase
     end
@@ -361,6 +388,11 @@ module kpc_cfg_regs
             DwCapMin: dom_q[d].cap_min <= pwr_t'(field(32'(dom_q[d].cap_min), 0));
             DwCapMax: dom_q[d].cap_max <= pwr_t'(field(32'(dom_q[d].cap_max), 0));
             DwBootVcode: boot_vcode_q[d] <= vcode_t'(field(32'(boot_vcode_q[d]), 0));
+            DwPred: begin
+              dom_q[d].pred_hold  <= time_t'(field(32'(dom_q[d].pred_hold), PredHoldLsb));
+              dom_q[d].pred_thr   <= pred_thr_t'(field(32'(dom_q[d].pred_thr), PredThrLsb));
+              dom_q[d].pred_entry <= level_t'(field(32'(dom_q[d].pred_entry), PredEntryLsb));
+            end
             default: ;
           endcase
         end
@@ -406,6 +438,7 @@ module kpc_cfg_regs
     if (!rst_ni) begin
       act_policy_q       <= GlobReset.policy;
       act_action_q       <= GlobReset.action;
+      act_pred_en_q      <= GlobReset.pred_en;
       act_parts_q        <= GlobReset.parts_in_use;
       act_socket_limit_q <= GlobReset.socket_limit;
       act_kp_q           <= GlobReset.kp;
@@ -418,6 +451,7 @@ module kpc_cfg_regs
     end else if (tick.period) begin
       act_policy_q       <= glob_q.policy;
       act_action_q       <= glob_q.action;
+      act_pred_en_q      <= glob_q.pred_en;
       act_parts_q        <= glob_q.parts_in_use;
       act_socket_limit_q <= glob_q.socket_limit;
       act_kp_q           <= glob_q.kp;
@@ -433,6 +467,7 @@ module kpc_cfg_regs
     glob_o                = glob_q;
     glob_o.policy         = act_policy_q;
     glob_o.action         = act_action_q;
+    glob_o.pred_en        = act_pred_en_q;
     glob_o.parts_in_use   = act_parts_q;
     glob_o.window_cycles  = act_window;
     glob_o.period_windows = act_period;
@@ -475,6 +510,13 @@ module kpc_cfg_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       act_policy_q inside {PolicyFair, PolicyStrict, PolicyHardCap} &&
       act_action_q inside {ActionStretch, ActionThrottle, ActionBoth});
+  a_pred_shift_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(glob_q.pred_fast_shift) <= PredFastMax && glob_q.pred_slow_shift != '0 &&
+      32'(glob_q.pred_slow_shift) <= PredSlowMax &&
+      glob_q.pred_slow_shift > pred_slow_t'(glob_q.pred_fast_shift));
+  a_pred_en_at_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tick.period |=> $stable(act_pred_en_q));
   a_period_long_enough :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       glob_q.window_cycles >= MinWindowCycles &&
