@@ -122,6 +122,9 @@ state in each of the following cases. Every other access returns OKAY.
      - writes to MODE
    * - SUST_WINDOW of 0 or above 64
      - writes to SUST_WINDOW
+   * - PRED_SHIFT.FAST above 4, PRED_SHIFT.SLOW of 0 or above 8, or SLOW not
+       above FAST
+     - writes to PRED_SHIFT
    * - DISPATCH_LEVELS.WAKE of 0
      - writes to DISPATCH_LEVELS
    * - CTRL.DVFS_EN written as 1 while the V/F table is not non-decreasing in
@@ -214,11 +217,12 @@ Global block
        guard. Setting DVFS_EN needs STATUS.VF_OK.
    * - 0x008
      - MODE
-     - [1:0] POLICY, [5:4] ACTION, [11:8] PARTS
+     - [1:0] POLICY, [5:4] ACTION, [11:8] PARTS, [12] PRED_EN
      - RW Sh
      - 0x00000100
      - POLICY: 0 fair share, 1 strict priority, 2 hard cap. ACTION: 0 stretch,
-       1 throttle, 2 both. PARTS: partitions in use, 1 to 8.
+       1 throttle, 2 both. PARTS: partitions in use, 1 to 8. PRED_EN enables
+       droop prediction (see Droop prediction).
    * - 0x00C
      - STATUS
      - [0] ALLOC_BUSY, [1] PI_BUSY, [2] DVFS_ACTIVE, [3] PROCHOT,
@@ -419,6 +423,28 @@ Global block
      - 0x0
      - Live estimate-overrun pulse per core. The pulse lasts one cycle, so use
        IRQ_STATUS bit 6 to see that one happened.
+   * - 0x08C
+     - PRED_SHIFT
+     - [2:0] FAST, [11:8] SLOW
+     - RW
+     - 0x0502
+     - Shifts of the fast (2) and slow (5) activity averages of droop
+       prediction. FAST is 0 to 4 and SLOW is 1 to 8 and above FAST. A write
+       that would break a rule is refused with SLVERR and changes neither
+       field.
+   * - 0x090
+     - PRED_MASK
+     - [7:0] PRED_MASK
+     - RW
+     - 16
+     - Cycles for which a core's activity is masked from prediction after a
+       release of its limits, 0 turns masking off.
+   * - 0x094
+     - PRED_DISP
+     - [3:0] LEVEL1, [7:4] LEVEL2, [11:8] LEVEL3
+     - RW
+     - 0x8AC
+     - Prediction dispatch limit per prediction level (12, 10, 8).
 
 Domain block
 ~~~~~~~~~~~~
@@ -531,6 +557,16 @@ Domain d occupies 0x0200 + 0x40 * d to 0x023F + 0x40 * d.
        (see Current limits, Rail check). Set it to the lowest code your
        rail can boot at. Like every domain register it is reached by
        management only, and a partition's access returns SLVERR.
+   * - 0x3C
+     - PRED
+     - [15:0] HOLD, [25:16] THR, [29:28] ENTRY
+     - RW
+     - 0x204E0040
+     - Droop prediction of the domain. HOLD is the number of cycles per
+       release step of the prediction level (64, 0 acts as 1), THR the rise
+       threshold in units of 1/16 slot (78), and ENTRY the level entered when
+       the rise is above it (2). An ENTRY of 0 turns prediction off for the
+       domain.
 
 Sensor, core and table blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -633,7 +669,11 @@ The telemetry counter indices are:
      - Cycles in which domain d was thermally limited
    * - 104 + d
      - Cycles in which domain d was peak-throttled
-   * - 112 to 127, and indices of absent cores and domains
+   * - 112 + d
+     - Prediction events of domain d (its prediction level left 0)
+   * - 120 + d
+     - Cycles in which domain d was at a prediction level above 0
+   * - Indices of absent cores and domains
      - Read as zero
 
 Partition page
@@ -762,9 +802,9 @@ OR of the status bits enabled in IRQ_EN.
 Shadowed registers
 ------------------
 
-MODE, WINDOW_CYCLES, PERIOD_WINDOWS, BUCKET_WINDOWS, SOCKET_LIMIT, KP, KI,
-GAIN_SHIFT, CORE_MAP and the partition registers DEMAND, WEIGHT, GUARANTEE,
-CAP and RANK have a pending and an active copy. A write changes the pending
+MODE (PRED_EN included), WINDOW_CYCLES, PERIOD_WINDOWS, BUCKET_WINDOWS,
+SOCKET_LIMIT, KP, KI, GAIN_SHIFT, CORE_MAP and the partition registers
+DEMAND, WEIGHT, GUARANTEE, CAP and RANK have a pending and an active copy. A write changes the pending
 copy, and a read returns the pending copy. The active copy is the one the
 other units use.
 
@@ -851,6 +891,11 @@ Collisions
      - SLVERR, and neither WAKE nor THROTTLE changes. A write whose byte
        strobes leave out WAKE (bits 3 to 0) keeps the old WAKE and is judged
        on THROTTLE alone.
+   * - Write to PRED_SHIFT with a byte strobe of 0 for FAST (bits 7 to 0) or
+       SLOW (bits 15 to 8)
+     - The write is judged on the written field and the old value of the
+       other. Writing SLOW 3 while FAST is 4 is refused, and neither field
+       changes.
    * - Status set and write-one-to-clear of the same bit in one cycle
      - The bit stays set.
    * - AW before W, W before AW, or both together
