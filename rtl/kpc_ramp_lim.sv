@@ -9,6 +9,7 @@ module kpc_ramp_lim
     input  logic                            rst_ni,
     input  glob_regs_t                      glob_i,
     input  disp_t      [  Cfg.NumCores-1:0] droop_lim_i,
+    input  disp_t      [Cfg.NumDomains-1:0] pred_lim_i,
     input  logic       [Cfg.NumDomains-1:0] peak_thr_i,
     input  disp_t      [  Cfg.NumCores-1:0] guard_cap_i,
     input  logic       [  Cfg.NumCores-1:0] idle_i,
@@ -135,7 +136,7 @@ module kpc_ramp_lim
       end else begin
         step_d[c] = step_q[c] + 1'b1;
       end
-      dispatch_d[c] = disp_min(ramp_d[c], droop_lim_i[c]);
+      dispatch_d[c] = disp_min(disp_min(ramp_d[c], droop_lim_i[c]), pred_lim_i[c/CPD]);
     end
   end
 
@@ -172,6 +173,16 @@ module kpc_ramp_lim
     a_droop_limit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_d[c] <= droop_lim_i[c])
     else $error("kpc_ramp_lim: core %0d dispatch above its droop limit", c);
+
+    a_pred_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_d[c] <= pred_lim_i[c/CPD])
+    else $error("kpc_ramp_lim: core %0d dispatch above its domain's prediction limit", c);
+
+    a_least_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dispatch_d[c] <= ramp_d[c] && (dispatch_d[c] == ramp_d[c] ||
+        dispatch_d[c] == droop_lim_i[c] || dispatch_d[c] == pred_lim_i[c/CPD]))
+    else $error("kpc_ramp_lim: core %0d dispatch is not the least of its limits", c);
 
     a_step_one :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,7 +7,8 @@ level and a dispatch-slot limit. It has three units. Each of the 32
 compares it with count thresholds of its domain. ``kpc_droop_resp`` computes
 those thresholds, holds a 4-level state per core with paced release and
 propagation inside the domain, and drives the stretch pins and the droop
-dispatch limit. ``kpc_ramp_lim`` combines the droop limit with the slow
+dispatch limit. ``kpc_ramp_lim`` combines the droop limit and the
+prediction limit of the core's domain (see Droop prediction) with the slow
 limits (peak-current throttle, budget guard, wake from idle) and drives the
 dispatch pins.
 
@@ -333,11 +334,14 @@ ramp counts from the grant cycle, which is the first unblocked cycle.
 Output
 ~~~~~~
 
-``dispatch_o[c]`` loads ``min(R', droop_lim_i[c])`` at every edge, with
-``R'`` the next ramped value. It therefore never exceeds the droop limit of
-the cycle before, and it follows the droop limit within one edge. The droop
-limit is not ramped. A droop release in throttle mode raises the dispatch
-limit at the pace of the droop hold time.
+``dispatch_o[c]`` loads ``min(R', droop_lim_i[c], pred_lim_i[d])`` at every
+edge, with ``R'`` the next ramped value and ``d`` the domain of core ``c``.
+It therefore never exceeds the droop limit or the prediction limit of the
+cycle before, and it follows either limit within one edge. This holds in
+every droop action, because the prediction limit acts on dispatch alone.
+Neither limit is ramped. A droop release in throttle mode raises the
+dispatch limit at the pace of the droop hold time, and a prediction release
+at the pace of the domain's prediction hold time.
 
 Reset values
 ------------
@@ -540,6 +544,10 @@ Ports
      - in
      - ``disp_t`` per core
      - droop dispatch limit
+   * - ``pred_lim_i``
+     - in
+     - ``disp_t`` per domain
+     - prediction dispatch limit, from ``kpc_droop_pred``
    * - ``peak_thr_i``
      - in
      - 1 bit per domain
@@ -564,6 +572,7 @@ The units carry concurrent assertions that a level rises only to its target
 and falls by at most one per edge and only when the hold count has expired,
 that a stretch above 0 appears only at the level and with stretch in the
 effective action, that a droop event marks a level leaving 0, that
-``dispatch_o`` never exceeds the droop limit of the cycle before, and that
+``dispatch_o`` never exceeds the droop limit or the prediction limit of the
+cycle before and equals the least of its limits, and that
 the ramped value rises by at most one per ``ramp_interval`` cycles when
 pacing is on.

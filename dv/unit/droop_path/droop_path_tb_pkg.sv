@@ -62,6 +62,7 @@ package droop_path_tb_pkg;
     int ramp_interval;
     int stagger_interval;
     bit peak[ND];
+    int pred[ND];
     int guard[NC];
     bit idle[NC];
   endclass
@@ -84,6 +85,7 @@ package droop_path_tb_pkg;
     longint unsigned n_grant_first;
     longint unsigned n_guard_zero;
     longint unsigned n_idle_cancel;
+    longint unsigned n_pred_least;
 
     function new(int reset_value);
       reset(reset_value);
@@ -174,7 +176,8 @@ package droop_path_tb_pkg;
         end
         pending[c]   = blocked;
         idle_prev[c] = in.idle[c];
-        dispatch[c]  = min2(ramp[c], droop_lim[c]);
+        dispatch[c]  = min2(min2(ramp[c], droop_lim[c]), in.pred[c/CPD]);
+        if (in.pred[c/CPD] < min2(ramp[c], droop_lim[c])) n_pred_least++;
       end
     endfunction
 
@@ -183,6 +186,7 @@ package droop_path_tb_pkg;
       $display("coverage: wake grants %0d (first cycle %0d), blocked cycles %0d, cancelled %0d",
                n_grant, n_grant_first, n_blocked, n_idle_cancel);
       $display("coverage: guard cap 0 seen %0d", n_guard_zero);
+      $display("coverage: prediction limit the least %0d", n_pred_least);
     endfunction
 
     function int holes();
@@ -196,6 +200,7 @@ package droop_path_tb_pkg;
       if (n_blocked == 0) n++;
       if (n_idle_cancel == 0) n++;
       if (n_guard_zero == 0) n++;
+      if (n_pred_least == 0) n++;
       return n;
     endfunction
   endclass

@@ -20,6 +20,7 @@ module tb_droop_path;
   dom_state_t [ND-1:0]         dom_state;
   logic       [NC-1:0][NT-1:0] code;
   logic       [ND-1:0]         peak_thr;
+  disp_t      [ND-1:0]         pred_lim;
   disp_t      [NC-1:0]         guard_cap;
   logic       [NC-1:0]         idle;
   level_t     [NC-1:0]         req_level;
@@ -68,6 +69,7 @@ module tb_droop_path;
       .rst_ni     (rst_ni),
       .glob_i     (glob),
       .droop_lim_i(droop_lim),
+      .pred_lim_i (pred_lim),
       .peak_thr_i (peak_thr),
       .guard_cap_i(guard_cap),
       .idle_i     (idle),
@@ -134,6 +136,7 @@ module tb_droop_path;
       dom_state[d].ratio_next = ratio_t'(rin.ratio_next[d]);
       dom_state[d].f_busy = rin.f_busy[d];
       peak_thr[d] = pin.peak[d];
+      pred_lim[d] = disp_t'(pin.pred[d]);
     end
     for (int c = 0; c < NC; c++) begin
       code[c] = code_value[c];
@@ -378,6 +381,7 @@ module tb_droop_path;
       // Slow path inputs
       for (int d = 0; d < ND; d++) begin
         if ($urandom_range(999) < ep.peak_rate) pin.peak[d] = !pin.peak[d];
+        if ($urandom_range(999) < 3) pin.pred[d] = ($urandom_range(2) == 0) ? 15 : $urandom_range(15);
         if ($urandom_range(999) < 5) begin
           rin.ratio[d] = $urandom_range(63);
           rin.ratio_next[d] = $urandom_range(63);
@@ -437,6 +441,7 @@ module tb_droop_path;
       rin.ratio_next[d] = 20;
       rin.f_busy[d] = 1'b0;
       pin.peak[d] = 1'b0;
+      pin.pred[d] = 15;
     end
     for (int c = 0; c < NC; c++) begin
       depth[c] = 63;
