@@ -18,6 +18,8 @@ module kpc_telem
     input  logic       [  Cfg.NumCores-1:0] droop_evt_i,
     input  logic       [Cfg.NumDomains-1:0] dom_therm_i,
     input  logic       [Cfg.NumDomains-1:0] peak_thr_i,
+    input  logic       [Cfg.NumDomains-1:0] pred_evt_i,
+    input  level_t     [Cfg.NumDomains-1:0] pred_level_i,
     input  irq_vec_t                        irq_cause_i,
     input  irq_vec_t                        irq_clear_i,
     input  cnt_req_t                        cnt_req_i,
@@ -37,7 +39,9 @@ module kpc_telem
   localparam int DroopBase = LimitBase + int'(MaxCores);
   localparam int ThermBase = DroopBase + int'(MaxCores);
   localparam int PeakBase = ThermBase + int'(MaxDomains);
-  localparam int NumCounters = PeakBase + int'(MaxDomains);
+  localparam int PredEvtBase = PeakBase + int'(MaxDomains);
+  localparam int PredLevelBase = PredEvtBase + int'(MaxDomains);
+  localparam int NumCounters = PredLevelBase + int'(MaxDomains);
   localparam int NumIndices = 2 ** CounterIdxW;
 
   // Counter array, four counters to a word
@@ -46,8 +50,10 @@ module kpc_telem
   localparam int NumWords = NumIndices / Lanes;
   localparam int WordW = $clog2(NumWords);
   localparam int UsedWords = NumCounters / Lanes;
+  localparam int StepW = $clog2(UsedWords + 1);
 
   typedef logic [WordW-1:0] word_t;
+  typedef logic [StepW-1:0] step_t;
   typedef logic [LaneW-1:0] lane_t;
   typedef logic [CounterIdxW-1:0] index_t;
   typedef time_t win_count_t;
@@ -58,7 +64,7 @@ module kpc_telem
 
   localparam word_t LastWord = word_t'(NumWords - 1);
   localparam lane_t LastLane = lane_t'(Lanes - 1);
-  localparam word_t EndWord = word_t'(UsedWords);
+  localparam step_t EndWord = step_t'(UsedWords);
 
   // Update phases of one word, port and adder use
   typedef enum logic [1:0] {
@@ -84,7 +90,9 @@ module kpc_telem
   logic                         start_pend_q;
   logic                         start;
   logic                         update_q;
-  word_t                        word_q;
+  step_t                        word_q;
+  word_t                        cur_word;
+  word_t                        prev_word;
   phase_e                       phase_q;
   word_data_t                   wbuf_q;
   counter_t                     add_in;
@@ -134,7 +142,9 @@ module kpc_telem
     end
     for (int d = 0; d < ND; d++) begin
       event_d[ThermBase+d] = dom_therm_i[d];
-      event_d[PeakBase+d]  = peak_thr_i[d];
+      event_d[PeakBase+d] = peak_thr_i[d];
+      event_d[PredEvtBase+d] = pred_evt_i[d];
+      event_d[PredLevelBase+d] = pred_level_i[d] != '0;
     end
   end
 
@@ -213,6 +223,11 @@ module kpc_telem
     end
   end
 
+  // Name the array words of the update step. The step runs one past the
+  // last word, which with every word in use needs a bit more than the address.
+  assign cur_word  = word_t'(word_q);
+  assign prev_word = word_t'(word_q - 1'b1);
+
   // Drain one window counter per cycle into the shared adder
   always_comb begin
     drain       = 1'b0;
@@ -222,22 +237,22 @@ module kpc_telem
       unique case (phase_q)
         PhaseRead: begin
           drain       = word_q != '0;
-          drain_index = {word_q - 1'b1, LastLane};
+          drain_index = {prev_word, LastLane};
           add_in      = wbuf_q[LastLane];
         end
         PhaseWrite: begin
           drain       = word_q != EndWord;
-          drain_index = {word_q, lane_t'(0)};
+          drain_index = {cur_word, lane_t'(0)};
           add_in      = ram_rdata[0];
         end
         PhaseLane1: begin
           drain       = 1'b1;
-          drain_index = {word_q, lane_t'(1)};
+          drain_index = {cur_word, lane_t'(1)};
           add_in      = wbuf_q[1];
         end
         PhaseLane2: begin
           drain       = 1'b1;
-          drain_index = {word_q, lane_t'(2)};
+          drain_index = {cur_word, lane_t'(2)};
           add_in      = wbuf_q[2];
         end
       endcase
@@ -279,11 +294,11 @@ module kpc_telem
       ram_addr = clear_word_q;
     end else if (upd_read) begin
       ram_req  = 1'b1;
-      ram_addr = word_q;
+      ram_addr = cur_word;
     end else if (upd_write) begin
       ram_req   = 1'b1;
       ram_we    = 1'b1;
-      ram_addr  = word_q - 1'b1;
+      ram_addr  = prev_word;
       ram_wdata = wbuf_q;
     end else if (serve_ram) begin
       ram_req  = 1'b1;
@@ -421,6 +436,8 @@ module kpc_telem
   initial begin
     assert (NC <= int'(MaxCores) && ND <= int'(MaxDomains))
     else $error("kpc_telem: the counter map holds %0d cores and %0d domains", MaxCores, MaxDomains);
+    assert (NumCounters <= NumIndices && NumCounters % Lanes == 0)
+    else $error("kpc_telem: %0d counters do not fill whole words of the index range", NumCounters);
   end
 `endif
 

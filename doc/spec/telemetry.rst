@@ -2,8 +2,8 @@ Telemetry and interrupts
 ========================
 
 kpc_telem keeps the figures that management firmware reads to bill and to
-monitor the die: a 48-bit energy accumulator per partition, residency and droop
-counters per core and per domain, and the interrupt status with its level
+monitor the die: a 48-bit energy accumulator per partition, residency, droop and
+prediction counters per core and per domain, and the interrupt status with its level
 interrupt line.
 
 Cycle numbers follow the convention of the power estimation chapter. An input
@@ -27,6 +27,8 @@ dispatch_i   in    disp_t [NumCores]         Dispatch limit at the core pins
 droop_evt_i  in    logic [NumCores]          Pulse when a core's droop level leaves 0
 dom_therm_i  in    logic [NumDomains]        Domain under a thermal warn or floor
 peak_thr_i   in    logic [NumDomains]        Domain peak-throttled
+pred_evt_i   in    logic [NumDomains]        Pulse when a domain's prediction level leaves 0
+pred_level_i in    level_t [NumDomains]      Prediction level of each domain
 irq_cause_i  in    irq_vec_t                 Interrupt causes, levels or pulses
 irq_clear_i  in    irq_vec_t                 Write-one-to-clear pulses
 cnt_req_i    in    cnt_req_t                 Counter read request (valid, index)
@@ -54,7 +56,7 @@ window. The accumulators wrap and are 0 after reset.
 Residency and droop counters
 ----------------------------
 
-The unit keeps 112 counters of 32 bits. They count cycles or events as listed
+The unit keeps 128 counters of 32 bits. They count cycles or events as listed
 below and wrap at 2^32.
 
 =============== ================================ ===========================================
@@ -65,7 +67,8 @@ c               Core c stretched cycles          cycles with stretch_i[c] != 0
 64 + c          Core c droop events              cycles with droop_evt_i[c] high
 96 + d          Domain d thermal-limit cycles    cycles with dom_therm_i[d] high
 104 + d         Domain d peak-throttle cycles    cycles with peak_thr_i[d] high
-112 to 127      Not used                         read 0
+112 + d         Domain d prediction events       cycles with pred_evt_i[d] high
+120 + d         Domain d prediction cycles       cycles with pred_level_i[d] != 0
 =============== ================================ ===========================================
 
 Indices of cores and domains that the configuration does not have read 0.
@@ -81,8 +84,9 @@ window strobe in cycle w empties counter i's window counter in cycle w+2+i, so
 counter i receives exactly the input cycles t with w' + i < t <= w + i, where w'
 is the previous window strobe. Every input cycle is counted exactly once. The
 new value of word k (counters 4k to 4k+3) is written to the array in cycle
-w+6+4k, and the update ends with word 27 in cycle w+114. The shortest allowed
-window (200 cycles) leaves room for the update.
+w+6+4k, and the update ends with word 31 in cycle w+130. The shortest allowed
+window (200 cycles) leaves room for the update, because the next strobe comes
+in cycle w+200 at the earliest.
 
 Counter reads
 -------------
