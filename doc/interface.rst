@@ -5,7 +5,9 @@ Kaimai-PCC interface specification
 Kaimai-PCC sits between the 32 cores of a server compute die and the die's
 power delivery, clock generation and management firmware. It runs on one
 400 MHz clock. The fast path turns each core's droop detector code into a
-clock-stretch level and a dispatch-slot limit within a few cycles. The slow
+clock-stretch level and a dispatch-slot limit within a few cycles, and a
+predictor throttles a domain's dispatch from the slots its cores use as a
+load step starts. The slow
 path estimates power every microsecond, splits the socket budget every
 control period, and moves the voltage and frequency of the eight domains
 through a safe sequence.
@@ -97,6 +99,11 @@ defaults are the ``kpc_pkg`` types named below. Every port is synchronous to
      - in
      - 16 x 16 bits
      - Event counts of the last window
+   * - ``core_i[c].slots``
+     - in
+     - 4 bits
+     - Dispatch slots core ``c`` used in the cycle, 0 to 15, sampled every
+       cycle
    * - ``core_o[c].stretch``
      - out
      - 2 bits
@@ -192,6 +199,8 @@ Number formats
 .. include:: spec/registers.rst
 
 .. include:: spec/droop.rst
+
+.. include:: spec/prediction.rst
 
 .. include:: spec/estimation.rst
 

@@ -77,6 +77,12 @@ module kpc_top
   logic         [ND-1:0]         dom_stretch;
   logic         [NC-1:0]         droop_evt;
 
+  // Droop prediction
+  disp_t        [NC-1:0]         slots;
+  disp_t        [ND-1:0]         pred_lim;
+  level_t       [ND-1:0]         pred_level;
+  logic         [ND-1:0]         pred_evt;
+
   // Estimation
   est_rec_t                      est;
   pwr_core_t    [NC-1:0]         core_est;
@@ -130,6 +136,7 @@ module kpc_top
   for (genvar c = 0; c < NC; c++) begin : g_core_pins
     assign evt_valid[c]       = core_i[c].evt_valid;
     assign evt_delta[c]       = core_i[c].evt_delta[NE-1:0];
+    assign slots[c]           = core_i[c].slots;
     assign core_o[c].stretch  = stretch[c];
     assign core_o[c].dispatch = dispatch[c];
   end
@@ -221,6 +228,23 @@ module kpc_top
       .droop_evt_o  (droop_evt)
   );
 
+  // The predictor watches the pins it limits
+  kpc_droop_pred #(
+      .Cfg(Cfg)
+  ) u_droop_pred (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .glob_i      (glob),
+      .dom_i       (dom_regs),
+      .dom_state_i (dom_state),
+      .slots_i     (slots),
+      .dispatch_i  (dispatch),
+      .stretch_i   (stretch),
+      .pred_lim_o  (pred_lim),
+      .pred_level_o(pred_level),
+      .pred_evt_o  (pred_evt)
+  );
+
   kpc_ramp_lim #(
       .Cfg(Cfg)
   ) u_ramp_lim (
@@ -228,6 +252,7 @@ module kpc_top
       .rst_ni     (rst_n),
       .glob_i     (glob),
       .droop_lim_i(droop_lim),
+      .pred_lim_i (pred_lim),
       .peak_thr_i (peak_thr),
       .guard_cap_i(guard_cap),
       .idle_i     (idle),
@@ -411,6 +436,8 @@ module kpc_top
       .droop_evt_i (droop_evt),
       .dom_therm_i (dom_warn | dom_floor),
       .peak_thr_i  (peak_thr),
+      .pred_evt_i  (pred_evt),
+      .pred_level_i(pred_level),
       .irq_cause_i (irq_cause),
       .irq_clear_i (irq_clear),
       .cnt_req_i   (cnt_req),
