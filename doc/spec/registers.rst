@@ -804,9 +804,9 @@ Shadowed registers
 
 MODE (PRED_EN included), WINDOW_CYCLES, PERIOD_WINDOWS, BUCKET_WINDOWS,
 SOCKET_LIMIT, KP, KI, GAIN_SHIFT, CORE_MAP and the partition registers
-DEMAND, WEIGHT, GUARANTEE, CAP and RANK have a pending and an active copy. A write changes the pending
-copy, and a read returns the pending copy. The active copy is the one the
-other units use.
+DEMAND, WEIGHT, GUARANTEE, CAP and RANK have a pending and an active copy. A
+write changes the pending copy, and a read returns the pending copy. The
+active copy is the one the other units use.
 
 The active copies load from the pending copies on the clock edge at the end of
 the cycle in which the period strobe is high, so the units see the new values
