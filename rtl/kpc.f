@@ -12,6 +12,7 @@ rtl/kpc_cfg_read.sv
 rtl/kpc_cfg.sv
 rtl/kpc_droop_fe.sv
 rtl/kpc_droop_resp.sv
+rtl/kpc_droop_pred.sv
 rtl/kpc_ramp_lim.sv
 rtl/kpc_pwr_est_mac.sv
 rtl/kpc_pwr_est_leak.sv

@@ -75,13 +75,19 @@ input register of the core, at every edge
    F' = F + a - (F >> kf)
    S' = masked ? min(F' << (ks - kf), 4095) : S + a - (S >> ks)
 
-The averages stand for ``F / 2^kf`` and ``S / 2^ks`` slots. Each accumulator
-settles exactly on a constant slot count ``n`` (``F = n * 2^kf``,
-``S = n * 2^ks``), so a steady core has a rise of 0. While the shifts are in
-their legal ranges, ``F`` stays below ``16 * 2^kf`` and ``S`` below
-``16 * 2^ks``, so neither can overflow. After a shift is lowered an
+The averages stand for ``F / 2^kf`` and ``S / 2^ks`` slots. An accumulator
+that rises to a constant slot count ``n`` settles exactly on it
+(``F = n * 2^kf``, ``S = n * 2^ks``). Because the shift truncates, one that
+falls to ``n`` stops up to ``2^kf - 1`` (``2^ks - 1``) above it. A steady core
+therefore has a rise of 0 when both accumulators reached ``n`` from below, and
+otherwise of less than one slot either way, so the rise of a domain of 4
+steady cores stays below 4 slots and a ``pred_thr`` of 64 or more never
+triggers on it. While the
+shifts are in their legal ranges, ``F`` stays below ``16 * 2^kf`` and ``S``
+below ``16 * 2^ks``, so neither can overflow. After a shift is lowered an
 accumulator can stand above that bound, and it then falls in every cycle until
-it is back inside. The averages run whether prediction is enabled or not.
+it is back inside, except that a masked ``S`` is loaded from ``F'``. The
+averages run whether prediction is enabled or not.
 
 The rise of core ``c`` is formed from the registered accumulators in units of
 2^-8 slot, each term saturated at 4095:

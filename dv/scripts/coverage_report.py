@@ -12,8 +12,8 @@ TARGET_PCT = 90.0
 
 # Units of the closure plan, matched by file stem
 UNITS = [
-    "kpc_droop_fe", "kpc_droop_resp", "kpc_ramp_lim", "kpc_pwr_est", "kpc_cur_lim", "kpc_therm",
-    "kpc_alloc", "kpc_pi", "kpc_dvfs_seq", "kpc_cfg", "kpc_telem", "kpc_top",
+    "kpc_droop_fe", "kpc_droop_resp", "kpc_droop_pred", "kpc_ramp_lim", "kpc_pwr_est", "kpc_cur_lim",
+    "kpc_therm", "kpc_alloc", "kpc_pi", "kpc_dvfs_seq", "kpc_cfg", "kpc_telem", "kpc_top",
 ]
 UNIT_OF_FILE = {
     "kpc_dvfs_fsm": "kpc_dvfs_seq",
