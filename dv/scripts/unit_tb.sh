@@ -23,7 +23,7 @@ for arg in "$@"; do
 done
 
 # Testbenches built with their loops rolled
-rolled="cur_lim dvfs_seq pi pwr_est therm"
+rolled="cur_lim droop_pred dvfs_seq pi pwr_est therm"
 
 # Add line, branch and user coverage unless COVERAGE=0
 cov_flags=()

@@ -1,0 +1,450 @@
+// Droop prediction unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_droop_pred;
+  import kpc_pkg::*;
+  import droop_pred_tb_pkg::*;
+
+  localparam int DefaultEpisodes = 16;
+  localparam int MaxErrors = 20;
+  localparam int WarmCycles = 600;
+
+  logic                clk;
+  logic                rst_ni;
+  glob_regs_t          glob;
+  dom_regs_t  [ND-1:0] dom;
+  dom_state_t [ND-1:0] dom_state;
+  disp_t      [NC-1:0] slots;
+  disp_t      [NC-1:0] dispatch;
+  level_t     [NC-1:0] stretch;
+  disp_t      [ND-1:0] pred_lim;
+  level_t     [ND-1:0] pred_level;
+  logic       [ND-1:0] pred_evt;
+
+  kpc_droop_pred #(
+      .Cfg(KpcDefaultCfg)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .glob_i      (glob),
+      .dom_i       (dom),
+      .dom_state_i (dom_state),
+      .slots_i     (slots),
+      .dispatch_i  (dispatch),
+      .stretch_i   (stretch),
+      .pred_lim_o  (pred_lim),
+      .pred_level_o(pred_level),
+      .pred_evt_o  (pred_evt)
+  );
+
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;
+
+  pred_inputs      in;
+  pred_model       model;
+  traffic_gen      gen;
+  episode          ep;
+  pred_setting     ps;
+  glob_regs_t      glob_noise;
+  dom_regs_t       dom_noise     [ND];
+  dom_state_t      state_noise   [ND];
+  int              errors;
+  int              checks;
+  longint unsigned cycle_count;
+  bit              rst_release;
+  int              episodes;
+  int              resets;
+  int              resets_held;
+  int              episode_index;
+
+  // Fill the fields the unit must not read with random bits
+  function automatic void new_noise();
+    logic [$bits(glob_regs_t)-1:0] glob_bits;
+    logic [ $bits(dom_regs_t)-1:0] dom_bits;
+    for (int i = 0; i < $bits(glob_bits); i++) glob_bits[i] = 1'($urandom_range(1));
+    glob_noise = glob_regs_t'(glob_bits);
+    for (int d = 0; d < ND; d++) begin
+      for (int i = 0; i < $bits(dom_bits); i++) dom_bits[i] = 1'($urandom_range(1));
+      dom_noise[d]   = dom_regs_t'(dom_bits);
+      state_noise[d] = dom_state_t'($urandom());
+    end
+  endfunction
+
+  // Drive the unit ports from the input record
+  function automatic void apply();
+    glob = glob_noise;
+    glob.pred_en = in.en;
+    glob.pred_fast_shift = pred_fast_t'(in.fast_shift);
+    glob.pred_slow_shift = pred_slow_t'(in.slow_shift);
+    glob.pred_mask = pred_mask_t'(in.mask_len);
+    for (int l = 0; l < 3; l++) glob.pred_disp[l] = disp_t'(in.disp[l]);
+    for (int d = 0; d < ND; d++) begin
+      dom[d] = dom_noise[d];
+      dom[d].pred_thr = pred_thr_t'(in.thr[d]);
+      dom[d].pred_entry = level_t'(in.entry[d]);
+      dom[d].pred_hold = time_t'(in.hold[d]);
+      dom_state[d].ratio = ratio_t'(in.ratio[d]);
+      dom_state[d].ratio_next = state_noise[d].ratio_next;
+      dom_state[d].f_busy = state_noise[d].f_busy;
+      dom_state[d].vcode = state_noise[d].vcode;
+    end
+    for (int c = 0; c < NC; c++) begin
+      slots[c] = disp_t'(in.slots[c]);
+      dispatch[c] = disp_t'(in.dispatch[c]);
+      stretch[c] = level_t'(in.stretch[c]);
+    end
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= MaxErrors) $display("ERROR cycle %0d: %s", cycle_count, what);
+  endfunction
+
+  function automatic void expect_value(string what, int seen, int expected);
+    checks++;
+    if (seen != expected) fail($sformatf("%s is %0d, expected %0d", what, seen, expected));
+  endfunction
+
+  // Compare every output and the specified state with the model
+  function automatic void compare();
+    for (int d = 0; d < ND; d++) begin
+      checks += 4;
+      if (int'(pred_level[d]) != model.level[d])
+        fail($sformatf("domain %0d level %0d, expected %0d", d, pred_level[d], model.level[d]));
+      if (pred_evt[d] !== model.event_pulse[d])
+        fail($sformatf("domain %0d event %0b, expected %0b", d, pred_evt[d], model.event_pulse[d]));
+      if (int'(pred_lim[d]) != model.pred_lim(d, in))
+        fail($sformatf("domain %0d limit %0d, expected %0d", d, pred_lim[d], model.pred_lim(d, in)
+             ));
+      if (int'($signed(dut.dom_rise_q[d])) != model.rise_q[d])
+        fail($sformatf(
+             "domain %0d rise %0d, expected %0d", d, $signed(dut.dom_rise_q[d]), model.rise_q[d]));
+    end
+    for (int c = 0; c < NC; c++) begin
+      checks += 3;
+      if (int'(dut.fast_q[c]) != model.f[c])
+        fail($sformatf("core %0d F %0d, expected %0d", c, dut.fast_q[c], model.f[c]));
+      if (int'(dut.slow_q[c]) != model.s[c])
+        fail($sformatf("core %0d S %0d, expected %0d", c, dut.slow_q[c], model.s[c]));
+      if (int'(dut.mask_q[c]) != model.m[c])
+        fail($sformatf("core %0d mask count %0d, expected %0d", c, dut.mask_q[c], model.m[c]));
+    end
+  endfunction
+
+  function automatic void check_reset_values();
+    checks++;
+    if (pred_level !== '0 || pred_evt !== '0) fail("level or event not 0 during reset");
+    for (int d = 0; d < ND; d++) begin
+      if (pred_lim[d] !== DispFull) fail($sformatf("domain %0d limit not 15 during reset", d));
+    end
+  endfunction
+
+  // Drive the inputs at the falling edge
+  always @(negedge clk) begin
+    if (rst_release) begin
+      rst_ni = 1'b1;
+      rst_release = 1'b0;
+    end
+    apply();
+  end
+
+  // Step the model at the rising edge and compare once the outputs have settled
+  always @(posedge clk) begin
+    #0.1;
+    if (!rst_ni) model.reset();
+    else model.step(in);
+    cycle_count++;
+    if (!rst_ni) check_reset_values();
+    else compare();
+  end
+
+  // Wait for one checked clock edge, then the stimulus may change the inputs
+  task automatic cycle();
+    @(posedge clk);
+    #0.2;
+  endtask
+
+  task automatic block_reset(int hold_cycles);
+    @(negedge clk);
+    #0.3;
+    for (int d = 0; d < ND; d++) if (model.level[d] != 0) resets_held++;
+    rst_ni = 1'b0;
+    resets++;
+    #0.1;
+    model.reset();
+    check_reset_values();
+    repeat (hold_cycles) cycle();
+    rst_release = 1'b1;
+  endtask
+
+  // Restart from reset and hold every core of a domain at one slot count and limit, disabled,
+  // until the averages of the reset shifts settle. From reset they settle exactly on the count.
+  task automatic settle(int d, int count, int limit);
+    bit en;
+    en = in.en;
+    in.en = 1'b0;
+    block_reset(1);
+    for (int k = 0; k < CPD; k++) begin
+      in.slots[d*CPD+k] = count;
+      in.dispatch[d*CPD+k] = limit;
+    end
+    repeat (WarmCycles) cycle();
+    in.en = en;
+  endtask
+
+  // A load step reaches the level register 4 edges after its slot count is sampled
+  task automatic directed_step();
+    int d;
+    d = 0;
+    $display("directed: load step latency and paced release");
+    in.defaults();
+    settle(d, 4, 15);
+    in.en = 1'b1;
+    repeat (4) cycle();
+    expect_value("level before the step", pred_level[d], 0);
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    for (int i = 1; i <= 3; i++) begin
+      cycle();
+      expect_value($sformatf("level %0d edges after the step", i), pred_level[d], 0);
+    end
+    cycle();
+    expect_value("level 4 edges after the step", pred_level[d], 2);
+    expect_value("event 4 edges after the step", pred_evt[d], 1);
+    expect_value("limit at level 2", pred_lim[d], 10);
+    expect_value("other domain", pred_level[1], 0);
+    cycle();
+    expect_value("event one cycle later", pred_evt[d], 0);
+
+    // Release one level per hold time after the last cycle over the threshold
+    in.hold[d] = 5;
+    while (model.rise_q[d] > 16 * in.thr[d]) cycle();
+    for (int i = 0; i < 5; i++) begin
+      expect_value($sformatf("level %0d cycles after the last over", i), pred_level[d], 2);
+      cycle();
+    end
+    for (int i = 0; i < 5; i++) begin
+      expect_value($sformatf("level %0d cycles after the first step", i), pred_level[d], 1);
+      cycle();
+    end
+    expect_value("level after two hold times", pred_level[d], 0);
+    expect_value("limit at level 0", pred_lim[d], 15);
+  endtask
+
+  // A release at the old limit is masked, one below it is not
+  task automatic directed_mask();
+    int d;
+    d = 1;
+    $display("directed: release mask");
+    in.defaults();
+    in.en = 1'b1;
+    in.thr[d] = 20;
+    in.mask_len = 40;
+    settle(d, 8, 8);
+    expect_value("level at a steady limit", pred_level[d], 0);
+
+    // Limit rise with every core at its old limit
+    for (int k = 0; k < CPD; k++) in.dispatch[d*CPD+k] = 15;
+    cycle();
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (60) begin
+      cycle();
+      expect_value("level after a masked release", pred_level[d], 0);
+    end
+
+    // Limit rise with the cores one slot below their old limit
+    settle(d, 7, 8);
+    for (int k = 0; k < CPD; k++) in.dispatch[d*CPD+k] = 15;
+    cycle();
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (4) cycle();
+    expect_value("level after a release below the old limit", pred_level[d], 2);
+
+    // Masking off
+    in.hold[d] = 1;
+    settle(d, 8, 8);
+    in.mask_len = 0;
+    for (int k = 0; k < CPD; k++) in.dispatch[d*CPD+k] = 15;
+    cycle();
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (4) cycle();
+    expect_value("level after a release with M 0", pred_level[d], 2);
+
+    // Stretch fall and ratio lock mask a step of the same cycle
+    in.mask_len = 40;
+    for (int k = 0; k < CPD; k++) in.stretch[d*CPD+k] = 2;
+    settle(d, 6, 15);
+    for (int k = 0; k < CPD; k++) in.stretch[d*CPD+k] = 1;
+    cycle();
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (60) begin
+      cycle();
+      expect_value("level after a stretch fall", pred_level[d], 0);
+    end
+    settle(d, 6, 15);
+    in.ratio[d] = 24;
+    cycle();
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (60) begin
+      cycle();
+      expect_value("level after a ratio lock", pred_level[d], 0);
+    end
+  endtask
+
+  // Entry and enable changes while a level is held
+  task automatic directed_entry();
+    int d;
+    d = 2;
+    $display("directed: entry and enable changes while held");
+    in.defaults();
+    in.en = 1'b1;
+    in.thr[d] = 0;
+    in.entry[d] = 1;
+    in.hold[d] = 3;
+    settle(d, 3, 15);
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (4) cycle();
+    expect_value("level at entry 1", pred_level[d], 1);
+    in.entry[d] = 3;
+    cycle();
+    expect_value("level after entry 3 while over", pred_level[d], 3);
+    in.entry[d] = 1;
+    cycle();
+    expect_value("level with entry below it", pred_level[d], 3);
+    in.entry[d] = 0;
+    for (int lvl = 3; lvl >= 1; lvl--) begin
+      repeat (3) begin
+        expect_value("level releasing after entry 0", pred_level[d], lvl);
+        cycle();
+      end
+    end
+    expect_value("level released after entry 0", pred_level[d], 0);
+    in.entry[d] = 2;
+    in.hold[d]  = 0;
+    settle(d, 3, 15);
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (4) cycle();
+    expect_value("level at entry 2", pred_level[d], 2);
+    in.en = 1'b0;
+    cycle();
+    expect_value("level one cycle after disable, hold 0", pred_level[d], 1);
+    cycle();
+    expect_value("level two cycles after disable, hold 0", pred_level[d], 0);
+  endtask
+
+  // Random episodes
+  task automatic random_episode(int index);
+    int reset_at;
+    if (!ep.randomize()) $fatal(1, "episode randomization failed");
+    if (index % 6 == 2) ep.reset_mid = 1'b1;
+    if (!ps.randomize()) $fatal(1, "setting randomization failed");
+    new_noise();
+    in.en = ps.en;
+    in.fast_shift = ps.fast_shift;
+    in.slow_shift = ps.slow_shift;
+    in.mask_len = ps.mask_len;
+    for (int l = 0; l < 3; l++) in.disp[l] = $urandom_range(15);
+    for (int d = 0; d < ND; d++) begin
+      if (!ps.randomize()) $fatal(1, "domain randomization failed");
+      in.thr[d]   = ps.thr;
+      in.entry[d] = ps.entry;
+      in.hold[d]  = ps.hold;
+    end
+    reset_at = ep.reset_mid ? $urandom_range(ep.cycles - 1, 100) : -1;
+    for (int i = 0; i < int'(ep.cycles); i++) begin
+      gen.next(ep);
+      for (int c = 0; c < NC; c++) begin
+        int lim;
+        lim = gen.base_lim[c];
+        if (ep.closed_loop && model.pred_lim(c / CPD, in) < lim) lim = model.pred_lim(c / CPD, in);
+        in.dispatch[c] = lim;
+        in.slots[c] = (gen.demand[c] < in.dispatch[c]) ? gen.demand[c] : in.dispatch[c];
+        if ($urandom_range(199) == 0) in.slots[c] = $urandom_range(15);
+        in.stretch[c] = gen.droop_level[c];
+      end
+      for (int d = 0; d < ND; d++) in.ratio[d] = gen.ratio[d];
+      if ($urandom_range(99) == 0) state_noise[$urandom_range(ND-1)] = dom_state_t'($urandom());
+
+      // Register writes in mid-episode
+      if ($urandom_range(999) < ep.write_rate) begin
+        if (!ps.randomize()) $fatal(1, "setting randomization failed");
+        case ($urandom_range(
+            6
+        ))
+          0: in.thr[$urandom_range(ND-1)] = ps.thr;
+          1: in.entry[$urandom_range(ND-1)] = ps.entry;
+          2: in.hold[$urandom_range(ND-1)] = ps.hold;
+          3: in.mask_len = ps.mask_len;
+          4: in.disp[$urandom_range(2)] = $urandom_range(15);
+          5: in.en = ps.en;
+          default: in.thr[$urandom_range(ND-1)] = $urandom_range(120);
+        endcase
+      end
+      if ($urandom_range(999) < ep.shift_rate) begin
+        if (!ps.randomize()) $fatal(1, "setting randomization failed");
+        in.fast_shift = ps.fast_shift;
+        in.slow_shift = ps.slow_shift;
+      end
+      if (i == reset_at) begin
+        block_reset($urandom_range(4));
+        gen = new();
+      end
+      cycle();
+    end
+    if (index % 4 == 0)
+      $display(
+          "episode %0d: %0d cycles, %0d checks, %0d errors", index, cycle_count, checks, errors
+      );
+  endtask
+
+  initial begin
+    in = new();
+    model = new();
+    gen = new();
+    ep = new();
+    ps = new();
+    errors = 0;
+    resets = 0;
+    resets_held = 0;
+    checks = 0;
+    cycle_count = 0;
+    rst_release = 1'b0;
+    in.defaults();
+    new_noise();
+
+    // Start in reset
+    rst_ni = 1'b0;
+    repeat (3) cycle();
+    rst_release = 1'b1;
+
+    directed_step();
+    directed_mask();
+    directed_entry();
+    block_reset(2);
+
+    if (!$value$plusargs("episodes=%d", episodes)) episodes = DefaultEpisodes;
+    $display("random: %0d episodes", episodes);
+    for (episode_index = 0; episode_index < episodes; episode_index++) begin
+      random_episode(episode_index);
+    end
+
+    model.report();
+    $display("%0d cycles, %0d checks, %0d errors", cycle_count, checks, errors);
+    if (model.holes() != 0) begin
+      $display("ERROR: %0d rules never exercised", model.holes());
+      errors++;
+    end
+    $display("%0d block resets under traffic, %0d with a level held", resets, resets_held);
+    if (resets_held == 0) begin
+      $display("ERROR: no reset with a level held");
+      errors++;
+    end
+    if (errors != 0) begin
+      $display("TEST FAILED");
+      $fatal(1, "droop prediction: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
