@@ -1,10 +1,11 @@
 Formal verification
 ===================
 
-Three properties of the controller are checked with SymbiYosys at reduced
+Four properties of the controller are checked with SymbiYosys at reduced
 sizes: the order of the voltage and clock handshakes in ``kpc_dvfs_seq``, the
-paced release of the droop levels in ``kpc_droop_resp``, and the conservation
-of budget and the guarantees in ``kpc_alloc``. All three are proved for every
+paced release of the droop levels in ``kpc_droop_resp``, the rise and paced
+release of the prediction level in ``kpc_droop_pred``, and the conservation
+of budget and the guarantees in ``kpc_alloc``. All four are proved for every
 depth, the last as four proofs that compose (see Allocator conservation).
 Each proof has its own harness module, which
 instantiates the unit with a small configuration struct, constrains the
@@ -12,7 +13,7 @@ inputs with immediate ``assume`` statements and checks the unit with
 immediate ``assert`` statements. Yosys reads the harness and the RTL through
 ``read_slang``, which accepts only immediate assertions or a clocked
 ``assert property`` of one expression, so the harnesses keep to that form.
-The same properties are also written as concurrent SVA in three Verilator
+The same properties are also written as concurrent SVA in four Verilator
 testbenches with random stimulus, described at the end.
 
 Every harness holds reset low in its first cycle and leaves it free after
@@ -34,7 +35,7 @@ that of the task's whole process tree, solvers included, counted by
 which the wall time on a shared machine overstates. The work directories and
 logs are placed in ``build/formal``.
 
-The second builds the three property testbenches and runs each on seeds 1, 2
+The second builds the four property testbenches and runs each on seeds 1, 2
 and 3 (``SEEDS``).
 
 Results
@@ -100,6 +101,18 @@ they are now, the same two tasks took 54 s and 113 s a few minutes later.
      - 2 s
      - \-
      - every cover reached by step 8
+   * - ``kpc_droop_pred`` ``prove``
+     - abc pdr
+     - 1 domain of 4 cores
+     - 3 s
+     - \-
+     - proved (unbounded)
+   * - ``kpc_droop_pred`` ``cover``
+     - smtbmc, yices
+     - 1 domain of 4 cores
+     - 3 s
+     - \-
+     - every cover reached by step 11
    * - ``kpc_alloc`` ``phases``
      - smtbmc, yices
      - 2 partitions by 2 cores, 1 domain, stages as contracts
@@ -305,6 +318,48 @@ without help.
 
 Left out: the count thresholds (``thr_o``), hold times above 7 and a hold
 time that changes while a core is above level 0.
+
+Prediction level
+----------------
+
+The harness ``kpc_droop_pred_fv`` runs one domain of four cores. The slot
+counts, the dispatch limits and stretch levels at the pins, the locked ratio,
+the enable, both shifts (legal or not), ``pred_mask``, ``pred_disp``,
+``pred_thr`` and ``pred_entry`` are free in every cycle. ``pred_hold`` is
+free but at most 7 and held from reset on. The harness sees only the ports.
+It counts the cycles for which the level has held its value and records
+whether the domain was quiet (disabled or at entry level 0, so never over the
+threshold) in every one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Meaning
+   * - ``a_rise_to_entry``, ``a_rise_enabled``, ``a_rise_bound``
+     - The level rises only to the entry level of the cycle before and only
+       while enabled, and it is never above the larger of the level and the
+       entry level of the cycle before.
+   * - ``a_fall_by_one``, ``a_fall_spacing``
+     - The level falls by exactly one, and only after it has held for the
+       hold time (one cycle for a hold time of 0).
+   * - ``a_fall_on_time``
+     - A level above 0 that has been quiet since it was reached falls after
+       exactly the hold time.
+   * - ``a_limit``, ``a_event``, ``a_reset_quiet``
+     - ``pred_lim_o`` follows the level and the table, ``pred_evt_o`` marks
+       the cycles in which the level leaves 0, and both read their reset
+       values during reset.
+
+PDR closes the task without help. The cover task reaches a rise from 0 to
+level 3, a rise from level 1 to 3, a release while disabled, a release on
+time from level 3 and a second drop with a hold time of 3.
+
+Left out: the averages, the release mask and the threshold compare, which
+decide when the domain is over its threshold. The unit testbench checks them
+against its model in every cycle. Hold times above 7 and a hold time that
+changes while a level is held are left out as well.
 
 Allocator conservation
 ----------------------
@@ -590,6 +645,11 @@ fails if too few occur.
      - 1 domain of 4 cores
      - 40 segments of 5,000 cycles from reset, half with the action at
        Stretch, half with random actions
+   * - ``tb_kpc_droop_pred_sva``
+     - 1 domain of 4 cores
+     - 40 segments of 5,000 cycles from reset, each with its own hold time,
+       random slot counts, pin values, enable, entry level, threshold,
+       mask length and legal shifts
    * - ``tb_kpc_alloc_sva``
      - 2 partitions by 2 cores
      - 300 allocations in every policy, resets during allocations, map
@@ -604,5 +664,7 @@ from the strobe, so a long idle stretch with capping disabled does not count
 against the next allocation. The allocator testbench passes on seeds 1, 2
 and 3, with 74 to 86 fitting and 78 to 90 oversubscribed publications, 15
 to 22 cores on missing partitions and at most 1,030 cycles from strobe to
-publication per seed. The droop and sequencer testbenches pass on seeds 1,
-2 and 3.
+publication per seed. The droop, prediction and sequencer testbenches pass
+on seeds 1, 2 and 3. The prediction testbench fails unless at least 1,000
+rises, 1,000 drops and 200 releases on time occur, and it saw 1,431 to 1,480
+rises, 2,676 to 2,865 drops and 374 to 395 releases on time per seed.

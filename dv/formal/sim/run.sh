@@ -13,6 +13,7 @@ out=$(cd "$out" && pwd)
 benches=(
   "tb_kpc_dvfs_seq_sva kpc_dvfs_fsm.sv kpc_dvfs_seq.sv"
   "tb_kpc_droop_resp_sva kpc_droop_resp.sv"
+  "tb_kpc_droop_pred_sva kpc_droop_pred.sv"
   "tb_kpc_alloc_sva kpc_alloc_search.sv kpc_alloc_claim.sv kpc_alloc_core.sv kpc_alloc_dom.sv kpc_alloc.sv"
 )
 
