@@ -168,7 +168,12 @@ module tb_droop_pred;
   task automatic block_reset(int hold_cycles);
     @(negedge clk);
     #0.3;
-    for (int d = 0; d < ND; d++) if (model.level[d] != 0) resets_held++;
+    for (int d = 0; d < ND; d++) begin
+      if (model.level[d] != 0) begin
+        resets_held++;
+        break;
+      end
+    end
     rst_ni = 1'b0;
     resets++;
     #0.1;
@@ -204,13 +209,13 @@ module tb_droop_pred;
     repeat (4) cycle();
     expect_value("level before the step", pred_level[d], 0);
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
-    for (int i = 1; i <= 3; i++) begin
+    for (int edge_index = 0; edge_index < 3; edge_index++) begin
       cycle();
-      expect_value($sformatf("level %0d edges after the step", i), pred_level[d], 0);
+      expect_value($sformatf("level after edge %0d of the step", edge_index), pred_level[d], 0);
     end
     cycle();
-    expect_value("level 4 edges after the step", pred_level[d], 2);
-    expect_value("event 4 edges after the step", pred_evt[d], 1);
+    expect_value("level after edge 3 of the step", pred_level[d], 2);
+    expect_value("event after edge 3 of the step", pred_evt[d], 1);
     expect_value("limit at level 2", pred_lim[d], 10);
     expect_value("other domain", pred_level[1], 0);
     cycle();
@@ -367,10 +372,10 @@ module tb_droop_pred;
 
       // Register writes in mid-episode
       if ($urandom_range(999) < ep.write_rate) begin
+        int unsigned pick;
         if (!ps.randomize()) $fatal(1, "setting randomization failed");
-        case ($urandom_range(
-            6
-        ))
+        pick = $urandom_range(6);
+        case (pick)
           0: in.thr[$urandom_range(ND-1)] = ps.thr;
           1: in.entry[$urandom_range(ND-1)] = ps.entry;
           2: in.hold[$urandom_range(ND-1)] = ps.hold;

@@ -97,7 +97,7 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `kpc_top`, docutils on `doc/` |
-| `make test` | The header check, 8 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
+| `make test` | The header check, 9 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the line, branch and cover-group data of the runs of `make test` (rerunning only runs whose data are stale), reports per file, per unit and in total, and fails below 90% or on a cover bin with no hit that `dv/coverage/exclusions.txt` does not list with a reason. Report in `build/coverage/report.txt` |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst`, then the same properties as SVA in Verilator |
@@ -186,6 +186,7 @@ the same tasks took up to ten times the CPU time.
 | Sequencer ordering: voltage before a frequency raise, rail never below the active table's minimum of the locked (and requested) ratio in every cycle with table writes between disable and enable free, four-phase order | 1 domain, full V/F table | proved, k-induction at k = 3 | 268 s |
 | The same | 2 domains | proved, k-induction at k = 4 | 430 s |
 | Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 11 s |
+| Prediction level: rise only to the entry level while enabled, one level per hold time at most, exactly one hold time after a level change when never over since | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 5 s |
 | Allocator stages: search grants within the budget and equal to the claims when they fit, core parts within partition budgets, domain budgets within their bound | 2 partitions, 2 cores, 1 domain | proved, k-induction at k = 4 | 39 s |
 | Whole allocator: partition budgets plus the unmapped reservation within L, every guarantee when the floor claims fit, core budgets within partition budgets and the domain bound, cores outside every partition at 0, map unconstrained | 2 partitions by 2 cores, stages as proved contracts | proved, k-induction at k = 1 in four tasks | about 330 s (phases 54, serial 144, surplus 113, prove 18) |
 
