@@ -90,9 +90,7 @@ package kpc_pkg;
   localparam int unsigned PredThrW = 10;  // 1/16 slot
   localparam int unsigned PredFastAccW = DispW + PredFastMax;
   localparam int unsigned PredSlowAccW = DispW + PredSlowMax;
-  localparam int unsigned PredFracW = 8;  // rise in 2^-8 slot
-  localparam int unsigned PredAvgW = DispW + PredFracW;  // saturated average term
-  localparam int unsigned PredRiseW = PredAvgW + 1;  // signed rise of one core
+  localparam int unsigned PredRiseW = DispW + 1;  // signed rise of one core, whole slots
 
   typedef logic [PwrCoreW-1:0] pwr_core_t;
   typedef logic [PwrW-1:0] pwr_t;

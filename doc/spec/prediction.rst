@@ -75,30 +75,32 @@ input register of the core, at every edge
    F' = F + a - (F >> kf)
    S' = masked ? min(F' << (ks - kf), 4095) : S + a - (S >> ks)
 
-The averages stand for ``F / 2^kf`` and ``S / 2^ks`` slots. An accumulator
-that rises to a constant slot count ``n`` settles exactly on it
-(``F = n * 2^kf``, ``S = n * 2^ks``). Because the shift truncates, one that
-falls to ``n`` stops up to ``2^kf - 1`` (``2^ks - 1``) above it. A steady core
-therefore has a rise of 0 when both accumulators reached ``n`` from below, and
-otherwise of less than one slot either way, so the rise of a domain of 4
-steady cores stays below 4 slots and a ``pred_thr`` of 64 or more never
-triggers on it. While the
-shifts are in their legal ranges, ``F`` stays below ``16 * 2^kf`` and ``S``
-below ``16 * 2^ks``, so neither can overflow. After a shift is lowered an
-accumulator can stand above that bound, and it then falls in every cycle until
-it is back inside, except that a masked ``S`` is loaded from ``F'``. The
-averages run whether prediction is enabled or not.
+While the shifts are in their legal ranges, ``F`` stays below
+``16 * 2^kf`` and ``S`` below ``16 * 2^ks``, so neither can overflow. After a
+shift is lowered an accumulator can stand above that bound, and it then falls
+in every cycle until it is back inside, except that a masked ``S`` is loaded
+from ``F'``. The accumulators run whether prediction is enabled or not.
 
-The rise of core ``c`` is formed from the registered accumulators in units of
-2^-8 slot, each term saturated at 4095:
+The averages are the whole slots of the registered accumulators:
 
 .. code-block:: text
 
-   rise[c] = min(F << (8 - kf), 4095) - min(S << (8 - ks), 4095)
+   f[c] = min(F >> kf, 15)
+   s[c] = min(S >> ks, 15)
+   rise[c] = f[c] - s[c]
 
-and the domain rise ``R`` (signed, units of 2^-8 slot) is registered as the sum
-of ``rise`` over the cores of the domain. A masked core loads ``S`` from ``F``,
-so its rise is 0 from the cycle after each masked update.
+An accumulator is at rest on a constant slot count ``n`` when ``F >> kf``
+equals ``n``, that is anywhere from ``n * 2^kf`` to ``n * 2^kf + 2^kf - 1``,
+whichever side it came from. A steady core therefore has ``f = s = n`` and a
+rise of exactly 0. A fraction of the accumulator is not used, because an
+accumulator that falls to ``n`` stops up to ``2^k - 1`` above ``n * 2^k``, and
+the standing fractional rise of up to a slot per core could hold a low
+threshold for ever.
+
+The domain rise ``R`` (signed, whole slots, -60 to 60 for 4 cores) is
+registered as the sum of ``rise`` over the cores of the domain. A masked core
+loads ``S`` from ``F'``, so that ``s = f`` and its rise is 0 from the cycle
+after each masked update.
 
 Release mask
 ------------
@@ -137,7 +139,7 @@ The domain is over its threshold in a cycle when
 
 .. code-block:: text
 
-   over = pred_en and pred_entry != 0 and R > 16 * pred_thr
+   over = pred_en and pred_entry != 0 and 16 * R > pred_thr
 
 with ``R`` the registered rise, ``pred_thr`` in units of 1/16 slot and
 ``pred_entry`` and ``pred_thr`` of the domain in that cycle. At every edge the
@@ -203,7 +205,7 @@ Settings
    * - pred_thr
      - PRED.THR of the domain
      - 78
-     - 1/16 slot (4.875 slots)
+     - 1/16 slot, so 78 needs a rise of 5 slots
    * - pred_entry
      - PRED.ENTRY of the domain
      - 2
