@@ -23,41 +23,35 @@ module kpc_droop_pred
   localparam int unsigned CPD = Cfg.CoresPerDomain;
   localparam disp_t DispatchReset = disp_t'(Cfg.DispatchReset);
 
-  // Accumulator, average and rise formats
+  // Accumulator and rise formats
   localparam int unsigned ShiftedW = PredFastAccW + PredSlowMax;
-  localparam int unsigned SlowShiftedW = PredSlowAccW + PredFracW;
   localparam int unsigned SumW = PredRiseW + $clog2(CPD);
   localparam int unsigned ThrFracW = 4;  // pred_thr in 1/16 slot
-  localparam int unsigned ThrShift = PredFracW - ThrFracW;
-  localparam int unsigned ThrScaledW = PredThrW + ThrShift;
-  localparam int unsigned CmpW = (SumW > ThrScaledW + 1) ? SumW : ThrScaledW + 1;
+  localparam int unsigned ScaledW = SumW + ThrFracW;
+  localparam int unsigned CmpW = (ScaledW > PredThrW + 1) ? ScaledW : PredThrW + 1;
 
   typedef logic [PredFastAccW-1:0] fast_acc_t;
   typedef logic [PredSlowAccW-1:0] slow_acc_t;
-  typedef logic [PredAvgW-1:0] avg_t;
   typedef logic signed [PredRiseW-1:0] rise_t;
   typedef logic signed [SumW-1:0] dom_rise_t;
   typedef logic signed [CmpW-1:0] cmp_t;
 
-  localparam avg_t AvgMax = '1;
   localparam slow_acc_t SlowMax = '1;
 
-  // Saturate a shifted accumulator at the largest average term
-  function automatic avg_t sat_avg(logic [SlowShiftedW-1:0] value);
-    return (value > SlowShiftedW'(AvgMax)) ? AvgMax : avg_t'(value);
+  // Take the whole slots of an accumulator, clipped at 15
+  function automatic disp_t whole_slots(slow_acc_t value, shift_t shift);
+    slow_acc_t whole;
+    whole = value >> shift;
+    return (whole > slow_acc_t'(DispFull)) ? DispFull : disp_t'(whole);
   endfunction
 
   shift_t fast_shift;
   shift_t slow_shift;
   shift_t gap_shift;
-  shift_t fast_frac;
-  shift_t slow_frac;
 
   assign fast_shift = shift_t'(glob_i.pred_fast_shift);
   assign slow_shift = shift_t'(glob_i.pred_slow_shift);
   assign gap_shift  = slow_shift - fast_shift;
-  assign fast_frac  = shift_t'(PredFracW) - fast_shift;
-  assign slow_frac  = shift_t'(PredFracW) - slow_shift;
 
   // Input register and pin history
   disp_t      [NC-1:0] slots_q;
@@ -108,13 +102,13 @@ module kpc_droop_pred
     end
   end
 
-  // Scale both averages to 2^-8 slot and subtract
+  // Subtract the whole slots of the two averages
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
-      avg_t fast_avg;
-      avg_t slow_avg;
-      fast_avg = sat_avg(SlowShiftedW'(fast_q[c]) << fast_frac);
-      slow_avg = sat_avg(SlowShiftedW'(slow_q[c]) << slow_frac);
+      disp_t fast_avg;
+      disp_t slow_avg;
+      fast_avg = whole_slots(slow_acc_t'(fast_q[c]), fast_shift);
+      slow_avg = whole_slots(slow_q[c], slow_shift);
       rise[c]  = $signed({1'b0, fast_avg}) - $signed({1'b0, slow_avg});
     end
   end
@@ -177,8 +171,8 @@ module kpc_droop_pred
     level_t entry;
 
     assign entry    = dom_i[d].pred_entry;
-    assign rise_ext = cmp_t'($signed(dom_rise_q[d]));
-    assign thr_ext  = cmp_t'(dom_i[d].pred_thr) << ThrShift;
+    assign rise_ext = cmp_t'($signed(dom_rise_q[d])) <<< ThrFracW;
+    assign thr_ext  = cmp_t'(dom_i[d].pred_thr);
     assign over[d]  = glob_i.pred_en && (entry != '0) && (rise_ext > thr_ext);
     assign expire[d] = ({1'b0, hold_q[d]} + 1'b1) >= {1'b0, dom_i[d].pred_hold};
 
