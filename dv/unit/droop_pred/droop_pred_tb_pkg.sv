@@ -86,7 +86,7 @@ package droop_pred_tb_pkg;
     longint unsigned n_masked_saturated;
     longint unsigned n_fast_above_bound;
     longint unsigned n_slow_above_bound;
-    longint unsigned n_term_saturated;
+    longint unsigned n_avg_clipped;
     longint unsigned n_negative_rise;
     longint unsigned n_shift_change_held;
 
@@ -122,14 +122,14 @@ package droop_pred_tb_pkg;
       return (value > limit) ? limit : int'(value);
     endfunction
 
-    // Rise of one core from the registered accumulators, in 2^-8 slot
+    // Whole slots of an accumulator, clipped at 15
+    static function int whole_slots(int value, int shift);
+      return ((value >> shift) > 15) ? 15 : (value >> shift);
+    endfunction
+
+    // Rise of one core from its registered accumulators
     function int core_rise(int c, pred_inputs in);
-      int fast_term;
-      int slow_term;
-      fast_term = sat(longint'(f[c]) << (8 - in.fast_shift), 4095);
-      slow_term = sat(longint'(s[c]) << (8 - in.slow_shift), 4095);
-      if (fast_term == 4095 || slow_term == 4095) n_term_saturated++;
-      return fast_term - slow_term;
+      return whole_slots(f[c], in.fast_shift) - whole_slots(s[c], in.slow_shift);
     endfunction
 
     // Advance one clock edge
@@ -181,14 +181,19 @@ package droop_pred_tb_pkg;
       // Domain rises from the registered accumulators
       for (int d = 0; d < ND; d++) begin
         next_rise[d] = 0;
-        for (int k = 0; k < CPD; k++) next_rise[d] += core_rise(d * CPD + k, in);
+        for (int k = 0; k < CPD; k++) begin
+          int c;
+          c = d * CPD + k;
+          if ((f[c] >> in.fast_shift) > 15 || (s[c] >> in.slow_shift) > 15) n_avg_clipped++;
+          next_rise[d] += core_rise(c, in);
+        end
       end
 
       // Levels and hold counts from the registered rise
       for (int d = 0; d < ND; d++) begin
         bit over;
         int h;
-        over = in.en && in.entry[d] != 0 && rise_q[d] > 16 * in.thr[d];
+        over = in.en && in.entry[d] != 0 && 16 * rise_q[d] > in.thr[d];
         h = (in.hold[d] == 0) ? 1 : in.hold[d];
         if (rise_q[d] < 0) n_negative_rise++;
         if (in.thr[d] == 1023) n_cycles_thr_max++;
@@ -264,8 +269,8 @@ package droop_pred_tb_pkg;
       $display("coverage: limit rises below the old limit %0d, reloads %0d, M 0 %0d, M 255 %0d",
                n_rise_below_limit, n_start_reload, n_start_mask0, n_start_mask_max);
       $display("coverage: masked updates %0d (saturated %0d)", n_masked_update, n_masked_saturated);
-      $display("coverage: F above bound %0d, S above bound %0d, saturated terms %0d",
-               n_fast_above_bound, n_slow_above_bound, n_term_saturated);
+      $display("coverage: F above bound %0d, S above bound %0d, averages clipped at 15 %0d",
+               n_fast_above_bound, n_slow_above_bound, n_avg_clipped);
       $display("coverage: negative domain rise %0d, shift change with a level held %0d",
                n_negative_rise, n_shift_change_held);
     endfunction
@@ -299,7 +304,7 @@ package droop_pred_tb_pkg;
           n_masked_saturated,
           n_fast_above_bound,
           n_slow_above_bound,
-          n_term_saturated,
+          n_avg_clipped,
           n_negative_rise,
           n_shift_change_held
       };

@@ -108,6 +108,7 @@ module tb_droop_pred;
 
   // Compare every output and the specified state with the model
   function automatic void compare();
+    int rise;
     for (int d = 0; d < ND; d++) begin
       checks += 4;
       if (int'(pred_level[d]) != model.level[d])
@@ -117,12 +118,15 @@ module tb_droop_pred;
       if (int'(pred_lim[d]) != model.pred_lim(d, in))
         fail($sformatf("domain %0d limit %0d, expected %0d", d, pred_lim[d], model.pred_lim(d, in)
              ));
-      if (int'($signed(dut.dom_rise_q[d])) != model.rise_q[d])
-        fail($sformatf(
-             "domain %0d rise %0d, expected %0d", d, $signed(dut.dom_rise_q[d]), model.rise_q[d]));
+      rise = int'($signed(dut.dom_rise_q[d]));
+      if (rise != model.rise_q[d])
+        fail($sformatf("domain %0d rise %0d, expected %0d", d, rise, model.rise_q[d]));
     end
     for (int c = 0; c < NC; c++) begin
-      checks += 3;
+      checks += 4;
+      rise = int'($signed(dut.rise[c]));
+      if (rise != model.core_rise(c, in))
+        fail($sformatf("core %0d rise %0d, expected %0d", c, rise, model.core_rise(c, in)));
       if (int'(dut.fast_q[c]) != model.f[c])
         fail($sformatf("core %0d F %0d, expected %0d", c, dut.fast_q[c], model.f[c]));
       if (int'(dut.slow_q[c]) != model.s[c])
@@ -223,7 +227,7 @@ module tb_droop_pred;
 
     // Release one level per hold time after the last cycle over the threshold
     in.hold[d] = 5;
-    while (model.rise_q[d] > 16 * in.thr[d]) cycle();
+    while (16 * model.rise_q[d] > in.thr[d]) cycle();
     for (int i = 0; i < 5; i++) begin
       expect_value($sformatf("level %0d cycles after the last over", i), pred_level[d], 2);
       cycle();
@@ -337,6 +341,66 @@ module tb_droop_pred;
     expect_value("level two cycles after disable, hold 0", pred_level[d], 0);
   endtask
 
+  // Check that every core of a domain rests with the given accumulators and a rise of 0, and that
+  // the domain stays at level 0 with a domain rise of 0
+  task automatic expect_rest(int d, int fast_acc, int slow_acc, string what);
+    for (int k = 0; k < CPD; k++) begin
+      expect_value($sformatf("%s, core %0d F", what, k), dut.fast_q[d*CPD+k], fast_acc);
+      expect_value($sformatf("%s, core %0d S", what, k), dut.slow_q[d*CPD+k], slow_acc);
+      expect_value($sformatf("%s, core %0d rise", what, k), $signed(dut.rise[d*CPD+k]), 0);
+    end
+    repeat (200) begin
+      expect_value($sformatf("%s, domain rise", what), $signed(dut.dom_rise_q[d]), 0);
+      expect_value($sformatf("%s, level", what), pred_level[d], 0);
+      cycle();
+    end
+  endtask
+
+  // Both accumulators fall to a steady count, after a step that raises the level at threshold 0
+  task automatic rest_from_above(int d, int fast_shift, int slow_shift);
+    in.fast_shift = fast_shift;
+    in.slow_shift = slow_shift;
+    settle(d, 12, 15);
+    expect_value("level at rest from below, threshold 0", pred_level[d], 0);
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (8) cycle();
+    expect_value("level after a step from 12 slots", pred_level[d], 2);
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 5;
+    repeat (WarmCycles) cycle();
+
+    // Each stops one below the next whole slot, the top of its rest band
+    expect_rest(d, (6 << fast_shift) - 1, (6 << slow_shift) - 1, $sformatf(
+                "fall from above, shifts %0d and %0d", fast_shift, slow_shift));
+  endtask
+
+  // Averages that come to rest on a slot count from either side give a rise of exactly 0, so a
+  // domain at threshold 0 releases to level 0 under a steady load
+  task automatic directed_rest();
+    int d;
+    d = 3;
+    $display("directed: rise of 0 at rest on a steady slot count");
+    in.defaults();
+    in.en = 1'b1;
+    in.thr[d] = 0;
+    in.hold[d] = 8;
+    rest_from_above(d, 2, 5);
+    rest_from_above(d, 1, 4);
+
+    // A short burst from 3 slots takes F above 5 slots and leaves S below it. F falls back
+    // and S rises to exactly 5 slots, and the domain is over until S gets there.
+    in.fast_shift = 2;
+    in.slow_shift = 5;
+    settle(d, 3, 15);
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
+    repeat (4) cycle();
+    expect_value("level after a burst from 3 slots", pred_level[d], 2);
+    for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 5;
+    repeat (12) cycle();
+    expect_value("level while S is below 5 slots", pred_level[d], 2);
+    repeat (WarmCycles) cycle();
+    expect_rest(d, (6 << 2) - 1, 5 << 5, "F from above and S from below");
+  endtask
+
   // Random episodes
   task automatic random_episode(int index);
     int reset_at;
@@ -425,6 +489,7 @@ module tb_droop_pred;
     directed_step();
     directed_mask();
     directed_entry();
+    directed_rest();
     block_reset(2);
 
     if (!$value$plusargs("episodes=%d", episodes)) episodes = DefaultEpisodes;
