@@ -104,7 +104,7 @@ they are now, the same two tasks took 54 s and 113 s a few minutes later.
    * - ``kpc_droop_pred`` ``prove``
      - abc pdr
      - 1 domain of 4 cores
-     - 3 s
+     - 4 s
      - \-
      - proved (unbounded)
    * - ``kpc_droop_pred`` ``cover``
@@ -341,6 +341,10 @@ threshold) in every one of them.
      - The level rises only to the entry level of the cycle before and only
        while enabled, and it is never above the larger of the level and the
        entry level of the cycle before.
+   * - ``a_rise_reach``
+     - The level never rises at a threshold of 960 or more in the cycle
+       before. A domain rise is at most 15 whole slots per core, 60 for the
+       four cores, so it cannot pass 16 * 60.
    * - ``a_fall_by_one``, ``a_fall_spacing``
      - The level falls by exactly one, and only after it has held for the
        hold time (one cycle for a hold time of 0).
@@ -353,13 +357,15 @@ threshold) in every one of them.
        values during reset.
 
 PDR closes the task without help. The cover task reaches a rise from 0 to
-level 3, a rise from level 1 to 3, a release while disabled, a release on
-time from level 3 and a second drop with a hold time of 3.
+level 3, a rise from level 1 to 3, a rise at a threshold of 959 (every core
+15 slots up), a release while disabled, a release on time from level 3 and
+a second drop with a hold time of 3.
 
-Left out: the averages, the release mask and the threshold compare, which
-decide when the domain is over its threshold. The unit testbench checks them
-against its model in every cycle. Hold times above 7 and a hold time that
-changes while a level is held are left out as well.
+Left out: the averages, the release mask and the threshold compare below
+the top of its range, which decide when the domain is over its threshold.
+The unit testbench checks them, and the rise of every core, against its
+model in every cycle. Hold times above 7 and a hold time that changes while
+a level is held are left out as well.
 
 Allocator conservation
 ----------------------
@@ -648,8 +654,8 @@ fails if too few occur.
    * - ``tb_kpc_droop_pred_sva``
      - 1 domain of 4 cores
      - 40 segments of 5,000 cycles from reset, each with its own hold time,
-       random slot counts, pin values, enable, entry level, threshold,
-       mask length and legal shifts
+       random slot counts, pin values, enable, entry level, threshold
+       (one draw in ten from 900 to 1023), mask length and legal shifts
    * - ``tb_kpc_alloc_sva``
      - 2 partitions by 2 cores
      - 300 allocations in every policy, resets during allocations, map
@@ -666,5 +672,7 @@ and 3, with 74 to 86 fitting and 78 to 90 oversubscribed publications, 15
 to 22 cores on missing partitions and at most 1,030 cycles from strobe to
 publication per seed. The droop, prediction and sequencer testbenches pass
 on seeds 1, 2 and 3. The prediction testbench fails unless at least 1,000
-rises, 1,000 drops and 200 releases on time occur, and it saw 1,431 to 1,480
-rises, 2,676 to 2,865 drops and 374 to 395 releases on time per seed.
+rises, 1,000 drops, 200 releases on time and 2,000 enabled cycles at a
+threshold of 960 or more occur, and it saw 1,454 to 1,518 rises, 2,653 to
+2,761 drops, 384 to 431 releases on time and 3,970 to 4,134 such cycles per
+seed.

@@ -40,6 +40,9 @@ module kpc_droop_pred_fv
   localparam int unsigned HeldW = 4;
   localparam logic [HeldW-1:0] HeldMax = '1;
 
+  // Lowest threshold that a domain rise of 15 slots per core cannot pass
+  localparam int unsigned ThrOutOfReach = 16 * 15 * NumCore;
+
   glob_regs_t glob;
   dom_regs_t  dom;
   dom_state_t dom_state;
@@ -80,16 +83,17 @@ module kpc_droop_pred_fv
   );
 
   // Track the previous cycle and how long the level has held
-  logic               first_q = 1'b1;
-  logic               rst_n_q;
-  level_t             level_q;
-  level_t             entry_q;
-  logic               en_q;
-  time_t              hold_q;
-  logic   [HeldW-1:0] held_q;
-  logic               quiet_q;
-  logic               dropped_q;
-  logic               quiet;
+  logic                  first_q = 1'b1;
+  logic                  rst_n_q;
+  level_t                level_q;
+  level_t                entry_q;
+  pred_thr_t             thr_q;
+  logic                  en_q;
+  time_t                 hold_q;
+  logic      [HeldW-1:0] held_q;
+  logic                  quiet_q;
+  logic                  dropped_q;
+  logic                  quiet;
 
   // Never over while disabled or at entry level 0
   assign quiet = !pred_en_i || (entry_i == '0);
@@ -99,6 +103,7 @@ module kpc_droop_pred_fv
     rst_n_q <= rst_ni;
     level_q <= pred_level;
     entry_q <= entry_i;
+    thr_q   <= thr_i;
     en_q    <= pred_en_i;
     hold_q  <= hold_i;
     if (!rst_ni) begin
@@ -147,6 +152,7 @@ module kpc_droop_pred_fv
       if (pred_level > level_q) begin
         a_rise_to_entry : assert (pred_level == entry_q);
         a_rise_enabled : assert (en_q);
+        a_rise_reach : assert (32'(thr_q) < ThrOutOfReach);
       end
       a_rise_bound : assert (pred_level <= ((entry_q > level_q) ? entry_q : level_q));
 
@@ -165,11 +171,13 @@ module kpc_droop_pred_fv
     end
   end
 
-  // Reach the entry level, a paced release, a release while disabled and one on time
+  // Reach the entry level, a rise at the highest threshold in reach, a paced release, a release
+  // while disabled and one on time
   always_comb begin
     if (!first_q && rst_n_q && rst_ni) begin
       c_rise_to_three : cover (pred_level == 2'd3 && level_q == '0);
       c_step_up : cover (pred_level == 2'd3 && level_q == 2'd1);
+      c_rise_top : cover (pred_level > level_q && 32'(thr_q) == ThrOutOfReach - 1);
       c_spaced_drop : cover (pred_level == 2'd1 && level_q == 2'd2 && dropped_q && hold_i == 16'd3);
       c_release_disabled : cover (pred_level < level_q && !en_q && hold_i == 16'd2);
       c_release_on_time :

@@ -7,6 +7,7 @@ module tb_kpc_droop_pred_sva;
   localparam int unsigned NumSegments = 40;
   localparam int unsigned SegmentCycles = 5000;
   localparam int unsigned HeldW = 16;
+  localparam int unsigned ThrOutOfReach = 16 * 15 * NumCore;
 
   localparam kpc_cfg_t Cfg = '{
       NumCores: NumCore,
@@ -55,15 +56,16 @@ module tb_kpc_droop_pred_sva;
   );
 
   // Track the previous cycle and how long the level has held
-  level_t             level_q = '0;
-  level_t             entry_q = '0;
-  logic               en_q = 1'b0;
-  logic               rst_n_q = 1'b0;
-  logic   [HeldW-1:0] held_q = '0;
-  logic               quiet_q = 1'b0;
-  logic               quiet;
-  logic   [HeldW-1:0] hold_min;
-  level_t             level;
+  level_t                level_q = '0;
+  level_t                entry_q = '0;
+  pred_thr_t             thr_q = '0;
+  logic                  en_q = 1'b0;
+  logic                  rst_n_q = 1'b0;
+  logic      [HeldW-1:0] held_q = '0;
+  logic                  quiet_q = 1'b0;
+  logic                  quiet;
+  logic      [HeldW-1:0] hold_min;
+  level_t                level;
 
   assign level    = pred_level[0];
   assign quiet    = !glob.pred_en || (dom[0].pred_entry == '0);
@@ -73,6 +75,7 @@ module tb_kpc_droop_pred_sva;
     rst_n_q <= rst_n;
     level_q <= level;
     entry_q <= dom[0].pred_entry;
+    thr_q   <= dom[0].pred_thr;
     en_q    <= glob.pred_en;
     if (!rst_n) begin
       held_q  <= '0;
@@ -98,6 +101,10 @@ module tb_kpc_droop_pred_sva;
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n ##1 level > level_q |-> level == entry_q && en_q);
 
+  a_rise_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n ##1 level > level_q |-> 32'(thr_q) < ThrOutOfReach);
+
   a_rise_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n ##1 1'b1 |-> level <= ((entry_q > level_q) ? entry_q : level_q));
@@ -122,9 +129,12 @@ module tb_kpc_droop_pred_sva;
   int unsigned rises = 0;
   int unsigned drops = 0;
   int unsigned on_time = 0;
+  int unsigned out_of_reach = 0;
 
   always @(posedge clk) begin
     if (rst_n && rst_n_q) begin
+      if (glob.pred_en && dom[0].pred_entry != '0 && 32'(dom[0].pred_thr) >= ThrOutOfReach)
+        out_of_reach++;
       if (level > level_q) rises++;
       if (level < level_q) drops++;
       if (level_q != '0 && quiet_q && held_q == hold_min) on_time++;
@@ -139,6 +149,12 @@ module tb_kpc_droop_pred_sva;
     glob.pred_slow_shift <= pred_slow_t'($urandom_range(PredSlowMax, fast + 1));
   endtask
 
+  // Draw a low threshold, or one near the top of the range in one draw of ten
+  function automatic pred_thr_t draw_thr();
+    if ($urandom_range(9) == 0) return pred_thr_t'($urandom_range(1023, ThrOutOfReach - 60));
+    return pred_thr_t'($urandom_range(40));
+  endfunction
+
   // Run segments, each from reset with its own hold time
   initial begin
     for (int unsigned seg = 0; seg < NumSegments; seg++) begin
@@ -150,7 +166,7 @@ module tb_kpc_droop_pred_sva;
         glob.pred_disp[l] <= disp_t'($urandom);
       end
       dom[0].pred_hold  <= time_t'(($urandom_range(4) == 0) ? 0 : $urandom_range(12));
-      dom[0].pred_thr   <= pred_thr_t'($urandom_range(40));
+      dom[0].pred_thr   <= draw_thr();
       dom[0].pred_entry <= level_t'($urandom_range(3, 1));
       repeat (2) @(posedge clk);
       rst_n <= 1'b1;
@@ -165,19 +181,21 @@ module tb_kpc_droop_pred_sva;
         if ($urandom_range(300) == 0) dom_state[0].ratio <= ratio_t'($urandom);
         if ($urandom_range(80) == 0) glob.pred_en <= !glob.pred_en;
         if ($urandom_range(200) == 0) dom[0].pred_entry <= level_t'($urandom);
-        if ($urandom_range(300) == 0) dom[0].pred_thr <= pred_thr_t'($urandom_range(40));
+        if ($urandom_range(300) == 0) dom[0].pred_thr <= draw_thr();
         if ($urandom_range(500) == 0) glob.pred_mask <= pred_mask_t'($urandom);
         if ($urandom_range(1000) == 0) draw_shifts();
       end
       if (seg % 10 == 9) begin
-        $display("[%0t] %0d segments, %0d rises, %0d drops, %0d releases on time", $time, seg + 1,
-                 rises, drops, on_time);
+        $display(
+            "[%0t] %0d segments, %0d rises, %0d drops, %0d releases on time, %0d cycles out of reach",
+            $time, seg + 1, rises, drops, on_time, out_of_reach);
       end
     end
 
-    if (rises < 1000 || drops < 1000 || on_time < 200) begin
-      $display("too little activity: rises %0d, drops %0d, releases on time %0d", rises, drops,
-               on_time);
+    if (rises < 1000 || drops < 1000 || on_time < 200 || out_of_reach < 2000) begin
+      $display(
+          "too little activity: rises %0d, drops %0d, releases on time %0d, cycles out of reach %0d",
+          rises, drops, on_time, out_of_reach);
       $display("TEST FAILED");
       $fatal(1);
     end

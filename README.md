@@ -186,7 +186,7 @@ the same tasks took up to ten times the CPU time.
 | Sequencer ordering: voltage before a frequency raise, rail never below the active table's minimum of the locked (and requested) ratio in every cycle with table writes between disable and enable free, four-phase order | 1 domain, full V/F table | proved, k-induction at k = 3 | 268 s |
 | The same | 2 domains | proved, k-induction at k = 4 | 430 s |
 | Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 11 s |
-| Prediction level: rise only to the entry level while enabled, one level per hold time at most, exactly one hold time after a level change when never over since | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 5 s |
+| Prediction level: rise only to the entry level while enabled and never at a threshold of 960 or more (out of reach of 15 slots per core), one level per hold time at most, exactly one hold time after a level change when never over since | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 4 s |
 | Allocator stages: search grants within the budget and equal to the claims when they fit, core parts within partition budgets, domain budgets within their bound | 2 partitions, 2 cores, 1 domain | proved, k-induction at k = 4 | 39 s |
 | Whole allocator: partition budgets plus the unmapped reservation within L, every guarantee when the floor claims fit, core budgets within partition budgets and the domain bound, cores outside every partition at 0, map unconstrained | 2 partitions by 2 cores, stages as proved contracts | proved, k-induction at k = 1 in four tasks | about 330 s (phases 54, serial 144, surplus 113, prove 18) |
 
