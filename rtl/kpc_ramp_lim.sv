@@ -43,11 +43,13 @@ module kpc_ramp_lim
     disp_t throttle_cap;
     disp_t guard_cap;
     disp_t idle_cap;
+    disp_t slow_cap;
 
     assign throttle_cap = peak_thr_i[D] ? glob_i.throttle_level : DispFull;
     assign guard_cap    = (guard_cap_i[c] < GuardFloor) ? GuardFloor : guard_cap_i[c];
     assign idle_cap     = idle_i[c] ? glob_i.wake_level : DispFull;
-    assign target[c]    = disp_min(disp_min(throttle_cap, guard_cap), idle_cap);
+    assign slow_cap     = disp_min(disp_min(throttle_cap, guard_cap), idle_cap);
+    assign target[c]    = disp_min(slow_cap, pred_lim_i[D]);
   end
 
   // Wake requests
@@ -136,7 +138,7 @@ module kpc_ramp_lim
       end else begin
         step_d[c] = step_q[c] + 1'b1;
       end
-      dispatch_d[c] = disp_min(disp_min(ramp_d[c], droop_lim_i[c]), pred_lim_i[c/CPD]);
+      dispatch_d[c] = disp_min(ramp_d[c], droop_lim_i[c]);
     end
   end
 
@@ -177,12 +179,6 @@ module kpc_ramp_lim
     a_pred_limit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_d[c] <= pred_lim_i[c/CPD])
     else $error("kpc_ramp_lim: core %0d dispatch above its domain's prediction limit", c);
-
-    a_least_limit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dispatch_d[c] <= ramp_d[c] && (dispatch_d[c] == ramp_d[c] ||
-        dispatch_d[c] == droop_lim_i[c] || dispatch_d[c] == pred_lim_i[c/CPD]))
-    else $error("kpc_ramp_lim: core %0d dispatch is not the least of its limits", c);
 
     a_step_one :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -267,9 +267,11 @@ Dispatch ramp limiter
 ``J`` per core, a wake-pending bit per core, and per domain a 16-bit stagger
 count ``G`` and a round-robin pointer ``p``. Its slow target is
 
-``S[c] = min(peak_thr_i[d] ? throttle_level : 15, max(guard_cap_i[c], 1), idle_i[c] ? wake_level : 15)``
+``S[c] = min(peak_thr_i[d] ? throttle_level : 15, max(guard_cap_i[c], 1), idle_i[c] ? wake_level : 15, pred_lim_i[d])``
 
-with ``throttle_level`` and ``wake_level`` from the global registers.
+with ``throttle_level`` and ``wake_level`` from the global registers and
+``pred_lim_i[d]`` the prediction limit of the core's domain (see Droop
+prediction).
 ``idle_i`` is the idle flag of ``kpc_pwr_est``, which compares a core's
 activity with the threshold scaled by the lowest dispatch limit of its window
 (see Power estimation, Idle). A core held at ``wake_level`` that still issues
@@ -334,14 +336,17 @@ ramp counts from the grant cycle, which is the first unblocked cycle.
 Output
 ~~~~~~
 
-``dispatch_o[c]`` loads ``min(R', droop_lim_i[c], pred_lim_i[d])`` at every
-edge, with ``R'`` the next ramped value and ``d`` the domain of core ``c``.
-It therefore never exceeds the droop limit or the prediction limit of the
-cycle before, and it follows either limit within one edge. This holds in
-every droop action, because the prediction limit acts on dispatch alone.
-Neither limit is ramped. A droop release in throttle mode raises the
-dispatch limit at the pace of the droop hold time, and a prediction release
-at the pace of the domain's prediction hold time.
+``dispatch_o[c]`` loads ``min(R', droop_lim_i[c])`` at every edge, with
+``R'`` the next ramped value. It therefore never exceeds the droop limit or
+the prediction limit of the cycle before, and it follows the droop limit and
+a falling prediction limit within one edge. This holds in every droop
+action, because the prediction limit acts on dispatch alone. The droop limit
+is not ramped, so a droop release in throttle mode raises the dispatch limit
+at the pace of the droop hold time. A prediction release is ramped like the
+other slow limits, one slot per ``ramp_interval``. Releasing the prediction
+limit of every core of a domain at once would step the domain's current in
+one cycle, and that step rings the power delivery network harder than the
+load step that the prediction was holding back.
 
 Reset values
 ------------

@@ -7,9 +7,9 @@ detectors to see it. Each core reports the dispatch slots it used in every
 cycle. ``kpc_droop_pred`` keeps a fast and a slow average of that activity per
 core, sums the difference of the two over the cores of a domain, and raises
 the domain's prediction level when the sum is above the domain's threshold.
-The prediction limit of the domain joins the dispatch minimum of
-``kpc_ramp_lim`` beside the droop limit. The reactive droop path is not
-changed and stays the backstop.
+The prediction limit of the domain joins the slow limits of
+``kpc_ramp_lim``, which take a lower limit at once and ramp a release. The
+reactive droop path is not changed and stays the backstop.
 
 Prediction acts on dispatch alone, in every droop action. Stretching the
 clock ahead of a step that may not come would cost every core of the domain
@@ -168,9 +168,11 @@ The prediction limit is
 
    pred_lim[d] = 15 if Q = 0, otherwise pred_disp[Q - 1]
 
-and ``kpc_ramp_lim`` registers the least of the ramped value, the droop limit
-and the prediction limit of the core's domain at the dispatch pin (see Droop
-response, Dispatch ramp limiter).
+and ``kpc_ramp_lim`` takes it into the slow target of each core of the
+domain (see Droop response, Dispatch ramp limiter). A lower prediction limit
+reaches the dispatch pins at the same edge as a droop limit, and a higher one
+is approached one slot per ``ramp_interval``. Every such step is a rise of the
+dispatch pin, so a core that uses every slot starts its mask again.
 
 Settings
 --------

@@ -116,7 +116,7 @@ package droop_path_tb_pkg;
       g = (in.guard[c] == 0) ? 1 : in.guard[c];
       t = min2(t, g);
       if (in.idle[c]) t = min2(t, in.wake_level);
-      return t;
+      return min2(t, in.pred[c/CPD]);
     endfunction
 
     function void step(ramp_inputs in, int droop_lim[NC]);
@@ -176,8 +176,8 @@ package droop_path_tb_pkg;
         end
         pending[c]   = blocked;
         idle_prev[c] = in.idle[c];
-        dispatch[c]  = min2(min2(ramp[c], droop_lim[c]), in.pred[c/CPD]);
-        if (in.pred[c/CPD] < min2(ramp[c], droop_lim[c])) n_pred_least++;
+        dispatch[c]  = min2(ramp[c], droop_lim[c]);
+        if (in.pred[c/CPD] < droop_lim[c] && dispatch[c] == in.pred[c/CPD]) n_pred_least++;
       end
     endfunction
 
