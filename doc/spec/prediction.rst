@@ -229,6 +229,17 @@ measured, with the droop action at its reset value (stretch).
 The averages start from 0 after reset, so the first 16 * 2^ks cycles of
 activity look like a rise. Enable prediction after they have passed.
 
+Measured figures
+----------------
+
+The figures of prediction are measured at the reset settings above, with the
+droop action at stretch. The droop depth of a load step is the largest fall
+of the domain's voltage below the level at which it settles at the step's
+final load. The static drop of the rail at that load is the same with and
+without prediction and is not counted. Slots lost to prediction are the slots
+dispatched with prediction off less those dispatched with it on, over the
+same demand.
+
 Collisions
 ----------
 
