@@ -99,3 +99,10 @@
 `KPC_TEST(ind_cap_off)
 `KPC_TEST(ind_alloc_pi_busy)
 `endif
+// Droop prediction targets
+`KPC_TEST_FILE(pred_target_step)
+`KPC_INCLUDED_TEST(pred_target_step_20)
+`KPC_INCLUDED_TEST(pred_target_step_40)
+`KPC_TEST(pred_target_release)
+`KPC_TEST(pred_target_capped)
+`KPC_TEST(pred_target_beside)

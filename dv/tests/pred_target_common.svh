@@ -1,0 +1,220 @@
+// Droop prediction target helpers
+
+`ifndef PRED_TARGET_COMMON_SVH
+`define PRED_TARGET_COMMON_SVH
+
+// Telemetry counters of prediction
+localparam int unsigned CntPredEvt = 112;
+localparam int unsigned CntPredDom = 120;
+
+// Result of one load step on the PDN plant
+typedef struct {
+  string           name;
+  real             v_pre[MaxDomains];      // mean before the step, volts
+  real             v_min[MaxDomains];      // lowest in the window
+  real             v_first[MaxDomains];    // lowest in the first 100 cycles
+  real             v_end[MaxDomains];      // mean of the last 100 cycles
+  longint unsigned slots;                  // slots dispatched in the window
+  longint unsigned limited;                // core-cycles with dispatch below 15
+  longint unsigned stretched;              // core-cycles with stretch above 0
+  int              first_limit[MaxDomains];  // cycles from the step to the first limit, -1 for none
+  int              worst_at[MaxDomains];     // cycles from the step to the lowest voltage
+} pred_step_rec_t;
+
+class pred_target_base extends kpc_test_base;
+  int unsigned     nominal = 28;        // detector count at 3 slots, level 1 leaves at 14
+  int unsigned     light = 3;
+  int unsigned     full = 15;
+  int unsigned     rise = 16;
+  int unsigned     current_delay = 4;
+  int unsigned     window = 2000;
+  real             res_mhz = 20.0;
+  int unsigned     seed = 1;
+  longint unsigned first_boundary;
+  int unsigned     period_cycles = 4000;
+
+  function new(kpc_env env, string name);
+    super.new(env, name);
+    void'($value$plusargs("SEED=%d", seed));
+  endfunction
+
+  function logic [31:0] mode_value(int unsigned action, bit pred_en);
+    return 32'h100 | (32'(action) << 4) | (32'(pred_en) << ModePredEn);
+  endfunction
+
+  // Next period boundary at or after a cycle, with the short timebase active
+  function longint unsigned next_boundary(longint unsigned after);
+    longint unsigned b = first_boundary;
+    while (b < after) b += period_cycles;
+    return b;
+  endfunction
+
+  task automatic wait_until(longint unsigned cycle);
+    while (env.vif.cycle < cycle) env.wait_cycles(1);
+  endtask
+
+  // Write MODE and wait until the next boundary has made it active
+  task automatic set_mode(int unsigned action, bit pred_en, int unsigned after = 600);
+    longint unsigned b;
+    wr(RegMode, mode_value(action, pred_en));
+    b = next_boundary(env.vif.cycle + 64);
+    progress($sformatf("action %0d, prediction %s from the boundary at cycle %0d", action,
+                       pred_en ? "enabled" : "disabled", b));
+    wait_until(b + after);
+  endtask
+
+  // Reset, slot mode at light load, short timebase, droop response at its reset settings
+  task automatic setup_pred();
+    foreach (env.pdn[d]) env.pdn[d].f_res_hz = res_mhz * 1.0e6;
+    foreach (env.core[c]) env.core[c].use_slots(light, current_delay);
+    start();
+    first_boundary = env.release_cycle + 39999;
+    short_timebase(200, 20);
+    wr(RegIdleThr, 0);
+    env.wait_cycles(400);
+    env.calibrate_detectors(nominal);
+    wr(RegCtrl, 32'h1 << CtrlDroopEn);
+    env.wait_cycles(1500);
+    progress($sformatf("PDN resonance %0.0f MHz, every core at %0d slots, current %0d cycles behind, detectors at count %0d",
+                       res_mhz, light, current_delay, nominal));
+  endtask
+
+  // Every pin at no limit and no stretch
+  function bit pins_free(int unsigned first = 0, int unsigned last = MaxCores - 1);
+    for (int unsigned c = first; c <= last; c++)
+      if (env.vif.core_out[c].dispatch != 4'd15 || env.vif.core_out[c].stretch != 2'd0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void expect_free(string what, int unsigned first = 0, int unsigned last = MaxCores - 1);
+    for (int unsigned c = first; c <= last; c++)
+      check(env.vif.core_out[c].dispatch == 4'd15 && env.vif.core_out[c].stretch == 2'd0,
+            $sformatf("%s: core %0d dispatch %0d stretch %0d, expected 15 and 0", what, c,
+                      env.vif.core_out[c].dispatch, env.vif.core_out[c].stretch));
+  endfunction
+
+  // Read the prediction event or cycle counters of every domain
+  task automatic read_pred_counters(int unsigned base, output int unsigned v[MaxDomains]);
+    for (int d = 0; d < int'(MaxDomains); d++) begin
+      logic [31:0] x;
+      rd(counter_addr(base + d), x);
+      v[d] = x;
+    end
+  endtask
+
+  // Counters lag by up to a window and the update
+  task automatic settle_counters();
+    env.wait_cycles(600);
+  endtask
+
+  // Step every core from light to full load and record the window that follows
+  task automatic step_phase(string name, output pred_step_rec_t r);
+    longint unsigned t0;
+    real pre_sum[MaxDomains];
+    real end_sum[MaxDomains];
+    void'($urandom(seed));
+    r.name = name;
+    r.slots = 0;
+    r.limited = 0;
+    r.stretched = 0;
+    foreach (pre_sum[d]) begin
+      pre_sum[d] = 0.0;
+      end_sum[d] = 0.0;
+      r.v_min[d] = 1.0e9;
+      r.v_first[d] = 1.0e9;
+      r.first_limit[d] = -1;
+      r.worst_at[d] = 0;
+    end
+    t0 = env.vif.cycle + 202;
+    foreach (env.core[c]) env.core[c].load_step(light, full, rise, t0);
+    progress($sformatf("%s: every core from %0d to %0d slots over %0d cycles from cycle %0d", name, light,
+                       full, rise, t0));
+
+    // Level before the step
+    repeat (200) begin
+      @(env.sampled);
+      foreach (pre_sum[d]) pre_sum[d] += env.pdn[d].v_out;
+    end
+    foreach (pre_sum[d]) r.v_pre[d] = pre_sum[d] / 200.0;
+    while (env.snap.cycle + 1 < t0) @(env.sampled);
+
+    // Window after the step
+    for (int k = 0; k < int'(window); k++) begin
+      @(env.sampled);
+      foreach (env.pdn[d]) begin
+        real v = env.pdn[d].v_out;
+        if (v < r.v_min[d]) begin
+          r.v_min[d] = v;
+          r.worst_at[d] = k;
+        end
+        if (k < 100 && v < r.v_first[d]) r.v_first[d] = v;
+        if (k >= int'(window) - 100) end_sum[d] += v;
+      end
+      foreach (env.core[c]) begin
+        int unsigned d = c / KpcDefaultCfg.CoresPerDomain;
+        r.slots += longint'(env.snap.slots[c]);
+        if (env.snap.core_out[c].dispatch != 4'd15) begin
+          r.limited++;
+          if (r.first_limit[d] < 0) r.first_limit[d] = k;
+        end
+        if (env.snap.core_out[c].stretch != 2'd0) r.stretched++;
+      end
+    end
+    foreach (end_sum[d]) r.v_end[d] = end_sum[d] / 100.0;
+    progress($sformatf("%s: worst droop %0.2f mV, dynamic %0.2f mV below the final level, %0d slots, %0d limited and %0d stretched core-cycles",
+                       name, 1000.0 * worst_depth(r), 1000.0 * worst_dynamic(r), r.slots, r.limited, r.stretched));
+  endtask
+
+  // Deepest droop below the level before the step, over the domains
+  function real worst_depth(pred_step_rec_t r);
+    real w = 0.0;
+    foreach (r.v_pre[d]) if (r.v_pre[d] - r.v_min[d] > w) w = r.v_pre[d] - r.v_min[d];
+    return w;
+  endfunction
+
+  function real worst_first(pred_step_rec_t r);
+    real w = 0.0;
+    foreach (r.v_pre[d]) if (r.v_pre[d] - r.v_first[d] > w) w = r.v_pre[d] - r.v_first[d];
+    return w;
+  endfunction
+
+  // Deepest droop below the settled level at full load
+  function real worst_dynamic(pred_step_rec_t r);
+    real w = 0.0;
+    foreach (r.v_end[d]) if (r.v_end[d] - r.v_min[d] > w) w = r.v_end[d] - r.v_min[d];
+    return w;
+  endfunction
+
+  function int worst_domain(pred_step_rec_t r);
+    int wd = 0;
+    foreach (r.v_pre[d]) if (r.v_pre[d] - r.v_min[d] > r.v_pre[wd] - r.v_min[wd]) wd = d;
+    return wd;
+  endfunction
+
+  // First cycle in which every core of a domain shows a dispatch limit, for two domains,
+  // watched at the falling edges (-1 if it never came)
+  task automatic watch_limit(int unsigned d_a, int unsigned d_b, int unsigned value, int unsigned cycles,
+                             output longint first_a, output longint first_b);
+    first_a = -1;
+    first_b = -1;
+    repeat (cycles) begin
+      bit hit_a = 1'b1, hit_b = 1'b1;
+      @(negedge env.vif.clk);
+      for (int k = 0; k < 4; k++) begin
+        if (env.vif.core_out[4 * d_a + k].dispatch != disp_t'(value)) hit_a = 1'b0;
+        if (env.vif.core_out[4 * d_b + k].dispatch != disp_t'(value)) hit_b = 1'b0;
+      end
+      if (hit_a && first_a < 0) first_a = longint'(env.vif.cycle);
+      if (hit_b && first_b < 0) first_b = longint'(env.vif.cycle);
+      if (first_a >= 0 && first_b >= 0) break;
+    end
+  endtask
+
+  // Back to light load, settled
+  task automatic back_to_light(int unsigned cycles = 2000);
+    foreach (env.core[c]) env.core[c].set_demand(light);
+    env.wait_cycles(cycles);
+  endtask
+endclass
+
+`endif
