@@ -40,6 +40,9 @@ class pred_target_step extends pred_target_base;
     end
 
     // Figures
+    check(off.slots > 0 && worst_depth(off) > 0.0 && worst_dynamic(off) > 0.0 && worst_first(off) > 0.0,
+          "no slots or no droop with prediction off, no figure can be formed");
+    if (off.slots == 0 || worst_depth(off) <= 0.0 || worst_dynamic(off) <= 0.0 || worst_first(off) <= 0.0) return;
     depth_ratio = worst_depth(on) / worst_depth(off);
     first_ratio = worst_first(on) / worst_first(off);
     dynamic_ratio = worst_dynamic(on) / worst_dynamic(off);
@@ -52,7 +55,6 @@ class pred_target_step extends pred_target_base;
                        1000.0 * worst_dynamic(on), 1000.0 * worst_dynamic(off), dynamic_ratio));
     progress($sformatf("FIGURE resonance %0.0f MHz seed %0d: slots in %0d cycles %0d on, %0d off, lost %0.2f%% (target at most %0.0f%%)",
                        res_mhz, seed, window, on.slots, off.slots, 100.0 * loss, 100.0 * max_loss));
-    check(worst_depth(off) > 0.0, "no droop with prediction off");
     check(depth_ratio <= max_depth_ratio, $sformatf("worst droop with prediction %0.3f of the droop without, target at most %0.2f",
                                                     depth_ratio, max_depth_ratio));
     check(loss <= max_loss, $sformatf("%0.2f%% of the slots lost to prediction, target at most %0.0f%%",
