@@ -31,6 +31,25 @@ class kpc_core_model;
   bit  strobe;
   bit  garble = 1'b0;
 
+  // Slot mode. Current, power and events follow the dispatched slots
+  // current_delay cycles later instead of the activity.
+  bit          slot_mode = 1'b0;
+  int unsigned current_delay = 4;
+  int unsigned slot_hist[$];
+
+  // Demand in slots: a linear ramp between two values, or steady traffic in
+  // which each of the 15 slots is used with probability 1/2
+  bit          traffic = 1'b0;
+  int unsigned ramp_from = 0;
+  int unsigned ramp_to = 0;
+  int unsigned ramp_cycles = 0;
+  longint unsigned ramp_start = 0;
+  bit          ramp_set = 1'b0;
+
+  // Slots of the current cycle
+  int unsigned demand = 0;
+  int unsigned slots = 0;
+
   // Effect of the block on this core in the current cycle
   real speed;
   real current_a;
@@ -55,6 +74,60 @@ class kpc_core_model;
     dyn_per_cycle = (watts < 0.0) ? 0.0 : watts * 1024.0 / real'(window);
   endfunction
 
+  // Select slot mode with a constant demand
+  function void use_slots(int unsigned level, int unsigned delay = 4);
+    slot_mode = 1'b1;
+    current_delay = delay;
+    slot_hist.delete();
+    set_demand(level);
+  endfunction
+
+  function void set_demand(int unsigned level);
+    traffic = 1'b0;
+    ramp_set = 1'b1;
+    ramp_from = (level > 15) ? 15 : level;
+    ramp_to = ramp_from;
+    ramp_cycles = 0;
+    ramp_start = 0;
+  endfunction
+
+  // Demand ramps linearly from one value to another over rise cycles from cycle start
+  function void load_step(int unsigned from, int unsigned to, int unsigned rise, longint unsigned start);
+    traffic = 1'b0;
+    ramp_set = 1'b1;
+    ramp_from = (from > 15) ? 15 : from;
+    ramp_to = (to > 15) ? 15 : to;
+    ramp_cycles = rise;
+    ramp_start = start;
+  endfunction
+
+  function void set_traffic(bit on);
+    traffic = on;
+  endfunction
+
+  // Demand of a cycle
+  function int unsigned demand_at(longint unsigned cycle);
+    longint span;
+    if (traffic) return $countones(15'($urandom));
+    if (!slot_mode || !ramp_set) return int'($floor(activity * 15.0 + 0.5));
+    if (cycle < ramp_start) return ramp_from;
+    if (ramp_cycles == 0 || cycle >= ramp_start + ramp_cycles) return ramp_to;
+    span = longint'(ramp_to) - longint'(ramp_from);
+    return int'(longint'(ramp_from) + (span * longint'(cycle - ramp_start)) / longint'(ramp_cycles));
+  endfunction
+
+  // Dispatched slots of a cycle from the pins of that cycle
+  static function int unsigned dispatched(int unsigned want, disp_t dispatch, level_t stretch);
+    int unsigned x = (want < int'(dispatch)) ? want : int'(dispatch);
+    return (x * (8 - int'(stretch))) / 8;
+  endfunction
+
+  // Slots used in this cycle, driven on the slot pins
+  function void drive_slots(longint unsigned cycle, disp_t dispatch, level_t stretch);
+    demand = demand_at(cycle);
+    slots = dispatched(demand, dispatch, stretch);
+  endfunction
+
   // Draw a new activity at random times
   function void random_load(longint unsigned cycle);
     int unsigned pick;
@@ -66,6 +139,13 @@ class kpc_core_model;
     next_step = cycle + $urandom_range(step_min, step_max);
   endfunction
 
+  // Slot count current_delay cycles ago
+  function int unsigned delayed_slots();
+    slot_hist.push_back(slots);
+    while (slot_hist.size() > current_delay + 1) void'(slot_hist.pop_front());
+    return (slot_hist.size() == current_delay + 1) ? slot_hist[0] : 0;
+  endfunction
+
   // Advance one block cycle
   function void step(longint unsigned cycle, int unsigned ratio, disp_t dispatch, level_t stretch,
                      bit strobe_now);
@@ -73,7 +153,12 @@ class kpc_core_model;
     random_load(cycle);
     speed = (real'(dispatch) / 15.0) * (1.0 - 0.125 * real'(stretch));
     core_clocks = real'(ratio) / 4.0 * (1.0 - 0.125 * real'(stretch));
-    if (dyn_w >= 0.0) begin
+    if (slot_mode) begin
+      real used = real'(delayed_slots()) / 15.0;
+      foreach (acc[e]) acc[e] += evt_rate[e] * used * real'(ratio) / 4.0;
+      current_a = i_leak + i_dyn_max * used * real'(ratio) / 40.0;
+      power_w = p_leak + p_dyn_max * used * real'(ratio) / 40.0;
+    end else if (dyn_w >= 0.0) begin
       real f = (dyn_ref_ratio == 0) ? 1.0 : real'(ratio) / real'(dyn_ref_ratio);
       acc[0] += dyn_per_cycle * f * real'(dispatch) / 15.0;
       power_w = p_leak + dyn_w * f * real'(dispatch) / 15.0;

@@ -103,6 +103,7 @@ class kpc_env;
       vif.core_in[c].droop_code = det[c].code;
       vif.core_in[c].evt_valid  = core[c].strobe;
       vif.core_in[c].evt_delta  = core[c].delta;
+      vif.core_in[c].slots      = disp_t'(core[c].slots);
     end
     foreach (vr[d]) vif.vr_rsp[d].ack = vr[d].ack;
     foreach (cg[d]) vif.cg_rsp[d].lock = cg[d].lock;
@@ -130,6 +131,7 @@ class kpc_env;
       snap.code[c] = vif.core_in[c].droop_code;
       snap.evt_valid[c] = vif.core_in[c].evt_valid;
       snap.count[c] = det[c].count;
+      snap.slots[c] = vif.core_in[c].slots;
     end
     snap.core_out = vif.core_out;
     snap.vr_req = vif.vr_req;
@@ -161,6 +163,8 @@ class kpc_env;
     foreach (core[c]) begin
       int unsigned d = c / 4;
       bit strobe_now = (cyc >= evt_offset[d]) && ((cyc - evt_offset[d]) % evt_window == 0);
+      // Slots of this cycle follow the pins of this cycle
+      core[c].drive_slots(cyc, vif.core_out[c].dispatch, vif.core_out[c].stretch);
       core[c].step(cyc, cg[d].ratio_now, snap.core_out[c].dispatch, snap.core_out[c].stretch, strobe_now);
       i_dom[d] += core[c].current_a;
     end

@@ -6,6 +6,7 @@ typedef struct {
   bit              rst_pulse;  // reset pin fell and rose again since the last edge
   logic [MaxCores-1:0][NumTapsFixed-1:0] code;
   logic [MaxCores-1:0]                   evt_valid;
+  disp_t     [MaxCores-1:0]              slots;
   core_out_t [MaxCores-1:0]              core_out;
   vr_req_t   [MaxDomains-1:0]            vr_req;
   vr_rsp_t   [MaxDomains-1:0]            vr_rsp;
