@@ -43,7 +43,7 @@ class kpc_reg_table;
     // Global block
     add("ID", RegId, AccRO, KpcIdValue, '0);
     add("CTRL", RegCtrl, AccRW, 32'h0, 32'hF, 0, -1, 0, 0, 1);
-    add("MODE", RegMode, AccRW, 32'h100, 32'h0F33, 1, -1, 0, 0, 1);
+    add("MODE", RegMode, AccRW, 32'h100, 32'h1F33, 1, -1, 0, 0, 1);
     add("STATUS", RegStatus, AccRO, 32'h20, '0, 0, -1, 0, 1);
     add("WINDOW_CYCLES", RegWindowCycles, AccRW, 400, 32'hFFFF, 1, -1, 0, 0, 1);
     add("PERIOD_WINDOWS", RegPeriodWindows, AccRW, 100, 32'hFFFF, 1, -1, 0, 0, 1);
@@ -76,6 +76,9 @@ class kpc_reg_table;
     add("SENSOR_TRIP", RegSensorTrip, AccRO, 0, '0, 0, -1, 0, 1);
     add("SENSOR_FAULT", RegSensorFault, AccRO, 0, '0, 0, -1, 0, 1);
     add("OVERRUN", RegOverrun, AccRO, 0, '0, 0, -1, 0, 1);
+    add("PRED_SHIFT", RegPredShift, AccRW, 32'h0502, 32'h0F07, 0, -1, 0, 0, 1);
+    add("PRED_MASK", RegPredMask, AccRW, 16, 32'hFF);
+    add("PRED_DISP", RegPredDisp, AccRW, 32'h08AC, 32'h0FFF);
 
     // Domain blocks
     for (int d = 0; d < MaxDomains; d++) begin
@@ -94,6 +97,7 @@ class kpc_reg_table;
       add($sformatf("D%0d.CURRENT", d), dom_addr(d, DomCurrent), AccRO, 0, '0, 0, -1, 0, 1);
       add($sformatf("D%0d.POWER", d), dom_addr(d, DomPower), AccRO, 0, '0, 0, -1, 0, 1);
       add($sformatf("D%0d.BOOT_VCODE", d), dom_addr(d, DomBootVcode), AccRW, 60, 32'hFF);
+      add($sformatf("D%0d.PRED", d), dom_addr(d, DomPred), AccRW, 32'h204E_0040, 32'h33FF_FFFF);
     end
 
     // Sensors and cores

@@ -36,12 +36,18 @@ localparam logic [15:0] RegSensorWarn      = 16'h007C;
 localparam logic [15:0] RegSensorTrip      = 16'h0080;
 localparam logic [15:0] RegSensorFault     = 16'h0084;
 localparam logic [15:0] RegOverrun         = 16'h0088;
+localparam logic [15:0] RegPredShift       = 16'h008C;
+localparam logic [15:0] RegPredMask        = 16'h0090;
+localparam logic [15:0] RegPredDisp        = 16'h0094;
 
 // CTRL fields
 localparam int unsigned CtrlDroopEn = 0;
 localparam int unsigned CtrlCapEn   = 1;
 localparam int unsigned CtrlDvfsEn  = 2;
 localparam int unsigned CtrlGuardEn = 3;
+
+// MODE fields
+localparam int unsigned ModePredEn = 12;
 
 // STATUS fields
 localparam int unsigned StatusAllocBusy     = 0;
@@ -70,6 +76,7 @@ localparam logic [15:0] DomCap       = 16'h2C;
 localparam logic [15:0] DomCurrent   = 16'h30;
 localparam logic [15:0] DomPower     = 16'h34;
 localparam logic [15:0] DomBootVcode = 16'h38;
+localparam logic [15:0] DomPred      = 16'h3C;
 
 // Tables
 localparam logic [15:0] SensorBase    = 16'h0100;

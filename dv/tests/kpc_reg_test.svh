@@ -45,7 +45,12 @@ class kpc_reg_test extends kpc_test_base;
     reg_desc_t r = tbl.regs[i];
     logic [31:0] v = $urandom & r.mask;
     case (r.name)
-      "MODE": v = {20'h0, 4'($urandom_range(1, 8)), 2'b0, 2'($urandom_range(0, 2)), 2'b0, 2'($urandom_range(0, 2))};
+      "MODE": v = {19'h0, 1'($urandom), 4'($urandom_range(1, 8)), 2'b0, 2'($urandom_range(0, 2)), 2'b0,
+                   2'($urandom_range(0, 2))};
+      "PRED_SHIFT": begin
+        int unsigned fast = $urandom_range(0, 4);
+        v = {20'h0, 4'($urandom_range(fast + 1, 8)), 5'h0, 3'(fast)};
+      end
       "SUST_WINDOW": v = $urandom_range(1, 64);
       "DISPATCH_LEVELS": v[3:0] = 4'($urandom_range(1, 15));
       default: if (r.name.substr(0, 5) == "VF_MIN") v = 0;
@@ -78,9 +83,9 @@ class kpc_reg_test extends kpc_test_base;
 
   // Unmapped addresses and ignored address bits
   task automatic check_unmapped();
-    logic [15:0] addrs[$] = '{16'h008C, 16'h00FC, 16'h0180, 16'h01FC, 16'h023C, 16'h027C, 16'h02FC,
-                              16'h03FC, 16'h0640, 16'h06FC, 16'h0E00, 16'h1000, 16'h7FFC, 16'h8028,
-                              16'h8FFC, 16'hF028, 16'hFFFC, 16'h4000};
+    logic [15:0] addrs[$] = '{16'h0098, 16'h009C, 16'h00FC, 16'h0180, 16'h01FC, 16'h0640, 16'h06FC,
+                              16'h0E00, 16'h1000, 16'h7FFC, 16'h8028, 16'h8FFC, 16'hF028, 16'hFFFC,
+                              16'h4000};
     logic [31:0] data;
     progress("unmapped addresses");
     foreach (addrs[i]) begin
@@ -225,6 +230,59 @@ class kpc_reg_test extends kpc_test_base;
       else
         check(data == old_val, $sformatf("read with AR %0d cycles from the write returned 0x%0h, expected old 0x%0h",
                                          int'(env.axi.last_read.hs_cycle) - int'(env.axi.last_write.hs_cycle), data, old_val));
+    end
+  endtask
+
+  // Shift pair refusals on the merged value, then management-only access to every prediction word
+  task automatic check_pred_rules();
+    logic [15:0] words[$] = '{RegPredShift, RegPredMask, RegPredDisp};
+    logic [31:0] data;
+    progress("prediction shift refusals");
+    wr_l(RegPredShift, 32'h0000_0502);
+    wr_l(RegPredShift, 32'h0000_0005, AxiSlverr);
+    wr_l(RegPredShift, 32'h0000_0906, AxiSlverr);
+    wr_l(RegPredShift, 32'h0000_0900, AxiSlverr);
+    wr_l(RegPredShift, 32'h0000_0F00, AxiSlverr);
+    wr_l(RegPredShift, 32'h0000_0000, AxiSlverr);
+    wr_l(RegPredShift, 32'h0000_0303, AxiSlverr);
+    wr_l(RegPredShift, 32'h0000_0204, AxiSlverr);
+    wr_l(RegPredShift, 32'h0000_0104, AxiSlverr);
+    wr_l(RegPredShift, 32'h0000_0807, AxiSlverr);
+    rd_check(RegPredShift, 32'h0502, "PRED_SHIFT after refused pairs");
+    wr_l(RegPredShift, 32'h0000_0005, AxiSlverr, 4'b0001);
+    wr_l(RegPredShift, 32'h0000_0000, AxiSlverr, 4'b0010);
+    wr_l(RegPredShift, 32'h0000_0200, AxiSlverr, 4'b0010);
+    rd_check(RegPredShift, 32'h0502, "PRED_SHIFT after refused strobed writes");
+    wr_l(RegPredShift, 32'hFFFF_FFF8, AxiOkay, 4'b0001);
+    rd_check(RegPredShift, 32'h0500, "PRED_SHIFT after FAST 0 with reserved bits set");
+    wr_l(RegPredShift, 32'h0000_F100, AxiOkay, 4'b0010);
+    rd_check(RegPredShift, 32'h0100, "PRED_SHIFT after SLOW 1 with reserved bits set");
+    wr_l(RegPredShift, 32'h0000_0001, AxiSlverr, 4'b0001);
+    wr_l(RegPredShift, 32'h0000_0804);
+    rd_check(RegPredShift, 32'h0804, "PRED_SHIFT at FAST 4 and SLOW 8");
+    wr_l(RegPredShift, 32'h0000_0000, AxiOkay, 4'b0000);
+    rd_check(RegPredShift, 32'h0804, "PRED_SHIFT after a write without strobes");
+    wr_l(RegPredShift, 32'h0000_0305, AxiSlverr, 4'b0011);
+    wr_l(RegPredShift, 32'h0000_0502);
+    rd_check(RegPredShift, 32'h0502, "PRED_SHIFT restored");
+    expect_val[tbl.find(RegPredShift)] = 32'h0502;
+
+    progress("prediction words refused to every requester but management");
+    for (int d = 0; d < MaxDomains; d++) words.push_back(dom_addr(d, DomPred));
+    words.push_back(RegMode);
+    foreach (words[k]) begin
+      int i = tbl.find(words[k]);
+      logic [31:0] prior;
+      rd(words[k], prior);
+      for (int id = 0; id < 16; id++) begin
+        if (id == RequesterMgmt) continue;
+        wr_l(words[k], ~prior, AxiSlverr, 4'hF, 4'(id));
+        rd_l(words[k], data, AxiSlverr, 4'(id));
+      end
+      rd_check(words[k], prior, $sformatf("%s after writes by every other requester", tbl.regs[i].name));
+      if (words[k] != RegMode)
+        check(prior == expect_val[i], $sformatf("%s read 0x%08h, expected 0x%08h", tbl.regs[i].name, prior,
+                                                expect_val[i]));
     end
   endtask
 
@@ -429,6 +487,7 @@ class kpc_reg_test extends kpc_test_base;
     check_shadows();
     second_boundary = env.release_cycle + 39999 + 4000;
     check_firewall();
+    check_pred_rules();
     check_ctrl_enables();
     check_dvfs_rules();
     while (env.vif.cycle + 200 > second_boundary) second_boundary += 4000;
