@@ -56,10 +56,11 @@ class pred_target_base extends kpc_test_base;
   // Write MODE and wait until the next boundary has made it active
   task automatic set_mode(int unsigned action, bit pred_en, int unsigned after = 600);
     longint unsigned b;
+    string state = "disabled";
+    if (pred_en) state = "enabled";
     wr(RegMode, mode_value(action, pred_en));
     b = next_boundary(env.vif.cycle + 64);
-    progress($sformatf("action %0d, prediction %s from the boundary at cycle %0d", action,
-                       pred_en ? "enabled" : "disabled", b));
+    progress($sformatf("action %0d, prediction %s from the boundary at cycle %0d", action, state, b));
     wait_until(b + after);
   endtask
 
