@@ -3,11 +3,13 @@
 `ifndef IND_RAMP_MODEL_SVH
 `define IND_RAMP_MODEL_SVH
 `include "ind_droop_model.svh"
+`include "ind_pred_model.svh"
 
 class ind_ramp_model extends kpc_ref_model;
   ind_capture cap;
   kpc_droop_model droop;  // droop limit of each cycle, 15 when absent
   ind_droop_model idroop;  // used instead of droop when set
+  ind_pred_model ipred;  // prediction limit of the core's domain, 15 when absent
 
   // Ramped value, ramp count and the dispatch expected in the next cycle
   int unsigned ramp[MaxCores];
@@ -36,6 +38,7 @@ class ind_ramp_model extends kpc_ref_model;
   longint unsigned cycles = 0, steps_up = 0, drops = 0, throttled = 0, droop_limited = 0, dom_checks = 0;
   longint unsigned zero_cap = 0, idle_core_cycles = 0, wake_requests = 0, grants = 0, blocked = 0;
   longint unsigned idle_rises = 0;
+  longint unsigned pred_limited = 0;
 
   function new(ind_capture cap, kpc_droop_model droop = null);
     super.new("ind_ramp_model");
@@ -217,10 +220,14 @@ class ind_ramp_model extends kpc_ref_model;
         steps_up++;
       end else count[c]++;
 
-      // Droop limit of this cycle bounds the next pin value
+      // Droop and prediction limits of this cycle bound the next pin value
       if (idroop != null) lim = idroop.lim_now[c];
       else if (droop != null) lim = droop.lim_prev[c];
       if (lim < ramp[c]) droop_limited++;
+      if (ipred != null && ipred.lim_now[d] < lim) begin
+        lim = ipred.lim_now[d];
+        if (lim < ramp[c]) pred_limited++;
+      end
       disp_next[c] = (lim < ramp[c]) ? lim : ramp[c];
     end
   endfunction
@@ -230,6 +237,9 @@ class ind_ramp_model extends kpc_ref_model;
              name, checks, errors, cycles, steps_up, drops, throttled, droop_limited, dom_checks);
     $display("%s: %0d idle core-cycles, %0d idle rises, %0d wake requests, %0d grants, %0d blocked core-cycles",
              name, idle_core_cycles, idle_rises, wake_requests, grants, blocked);
+    if (ipred != null)
+      $display("%s: %0d core-cycles held by the prediction limit below the droop limit and the ramp", name,
+               pred_limited);
   endfunction
 endclass
 
