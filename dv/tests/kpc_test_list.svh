@@ -99,3 +99,13 @@
 `KPC_TEST(ind_cap_off)
 `KPC_TEST(ind_alloc_pi_busy)
 `endif
+// Independent checks of droop prediction
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_pred_latency)
+`KPC_TEST(ind_pred_enable)
+`KPC_TEST(ind_pred_writes)
+`KPC_TEST(ind_pred_thr)
+`KPC_TEST(ind_pred_shift)
+`KPC_TEST(ind_pred_reset)
+`KPC_TEST(ind_pred_foreign)
+`endif

@@ -1,0 +1,127 @@
+// Prediction settings written in the middle of load steps, droops and releases
+
+`include "ind_pred_common.svh"
+
+class ind_pred_writes extends ind_pred_base;
+  int unsigned writes[string];
+  int unsigned held_writes = 0;
+  bit running = 1'b0;
+  logic [31:0] dom_pred[MaxDomains] = '{default: 32'h204E_0040};
+
+  function new(kpc_env env);
+    super.new(env, "ind_pred_writes");
+  endfunction
+
+  // A domain with a dispatch pin below 15 at the moment of the write
+  function bit any_limited();
+    foreach (env.vif.core_out[c]) if (env.vif.core_out[c].dispatch < 15) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One setting written with a random legal value
+  task automatic random_write();
+    int unsigned pick = $urandom_range(0, 5);
+    int unsigned d = $urandom_range(0, MaxDomains - 1);
+    logic [31:0] v;
+    string what;
+    bit held = any_limited();
+    case (pick)
+      0: begin
+        int unsigned fast = $urandom_range(0, 4);
+        v = {20'h0, 4'($urandom_range(fast + 1, 8)), 5'h0, 3'(fast)};
+        wr(RegPredShift, v);
+        what = "shifts";
+      end
+      1: begin
+        v = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 255);
+        wr(RegPredMask, v);
+        what = "mask length";
+      end
+      2: begin
+        v = {20'h0, 4'($urandom_range(0, 10)), 4'($urandom_range(4, 13)), 4'($urandom_range(8, 15))};
+        wr(RegPredDisp, v);
+        what = "table";
+      end
+      default: begin
+        logic [31:0] old_v = dom_pred[d];
+        int unsigned hold = old_v[15:0], thr = old_v[25:16], entry = old_v[29:28];
+        case (pick)
+          3: begin
+            thr = $urandom_range(0, 140);
+            what = "threshold";
+          end
+          4: begin
+            entry = $urandom_range(0, 3);
+            what = "entry";
+          end
+          default: begin
+            hold = $urandom_range(0, 120);
+            what = "hold";
+          end
+        endcase
+        v = pred_word(hold, thr, entry);
+        wr(dom_addr(d, DomPred), v);
+        dom_pred[d] = v;
+      end
+    endcase
+    if (writes.exists(what)) writes[what]++;
+    else writes[what] = 1;
+    if (held) held_writes++;
+  endtask
+
+  // Forced droops on random cores, so that stretch falls start masks
+  task automatic droop_gen();
+    while (running) begin
+      int unsigned c = $urandom_range(0, MaxCores - 1);
+      env.det[c].force_count = count_for_level($urandom_range(1, 3));
+      env.wait_cycles($urandom_range(5, 60));
+      env.det[c].force_count = 63;
+      env.wait_cycles($urandom_range(100, 400));
+    end
+  endtask
+
+  virtual task run();
+    int unsigned rounds = 16;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    mode_action = 2;
+    pred_setup(1'b0, 1'b1, 2, 20, 27);
+    running = 1'b1;
+    fork
+      droop_gen();
+    join_none
+
+    for (int k = 0; k < int'(rounds); k++) begin
+      int unsigned d = $urandom_range(0, 4);
+      int unsigned first = 4 * d + $urandom_range(0, 1);
+      int unsigned last = 4 * d + $urandom_range(2, 3);
+      load_step(first, last, $urandom_range(0, 4), $urandom_range(11, 15), $urandom_range(0, 30));
+
+      // Writes in the rise, while held and in the release
+      env.wait_cycles($urandom_range(0, 12));
+      random_write();
+      env.wait_cycles($urandom_range(0, 60));
+      random_write();
+      env.wait_cycles($urandom_range(20, 150));
+      random_write();
+      load_step(first, last, env.core[first].demand, $urandom_range(0, 4), $urandom_range(0, 30));
+      env.wait_cycles($urandom_range(0, 80));
+      random_write();
+      env.wait_cycles($urandom_range(200, 500));
+      pred_progress($sformatf("round %0d", k));
+    end
+    running = 1'b0;
+    env.wait_cycles(500);
+    env.flush();
+
+    begin
+      string s = "";
+      foreach (writes[w]) s = {s, $sformatf(" %s %0d", w, writes[w])};
+      progress($sformatf("writes:%s, %0d of them with a dispatch pin held below 15", s, held_writes));
+    end
+    check(held_writes >= rounds, $sformatf("only %0d writes met a held limit", held_writes));
+    check(writes.size() == 6, $sformatf("only %0d kinds of setting written", writes.size()));
+    check(pm.stretch_starts > 0 && pm.disp_starts > 0, $sformatf("mask starts: %0d by stretch, %0d by limit rises",
+                                                                 pm.stretch_starts, pm.disp_starts));
+    pred_final(rounds / 2, 200);
+  endtask
+endclass
