@@ -52,7 +52,7 @@ class ind_pred_model extends kpc_ref_model;
   // Figures
   longint unsigned cycles = 0, over_cycles = 0, level_cycles = 0, entries = 0, raises = 0, steps_down = 0;
   longint unsigned mask_starts = 0, masked_updates = 0, disp_starts = 0, stretch_starts = 0, ratio_starts = 0;
-  longint unsigned latencies = 0, prelimited = 0, disabled_over = 0;
+  longint unsigned latencies = 0, prelimited = 0, disabled_over = 0, over_below_entry = 0;
   int max_rise = 0;
   int min_rise = 0;
   int unsigned max_latency = 0;
@@ -229,6 +229,7 @@ class ind_pred_model extends kpc_ref_model;
       if (over) begin
         over_cycles++;
         dom_over[d]++;
+        if (entry < level[d]) over_below_entry++;
         if (entry > level[d]) begin
           trigger_t w;
           if (level[d] == 0) begin
@@ -316,8 +317,8 @@ class ind_pred_model extends kpc_ref_model;
   virtual function void report();
     $display("%s: %0d checks, %0d errors, %0d cycles in %0d releases, %0d over-threshold domain-cycles, %0d entries from level 0, %0d raises, %0d release steps, max level %0d",
              name, checks, errors, cycles, releases, over_cycles, entries, raises, steps_down, max_level);
-    $display("%s: %0d domain-cycles above level 0, rise %0d to %0d (2^-8 slot), %0d over the threshold while disabled or off",
-             name, level_cycles, min_rise, max_rise, disabled_over);
+    $display("%s: %0d domain-cycles above level 0, rise %0d to %0d (2^-8 slot), %0d over the threshold while disabled or off, %0d over with the entry below the level",
+             name, level_cycles, min_rise, max_rise, disabled_over, over_below_entry);
     $display("%s: %0d mask starts (%0d limit rises, %0d stretch falls, %0d ratio rises), %0d masked updates",
              name, mask_starts, disp_starts, stretch_starts, ratio_starts, masked_updates);
     $display("%s: %0d enables (%0d with a domain over its threshold), %0d disables (%0d with a domain above level 0, %0d of them still over)",

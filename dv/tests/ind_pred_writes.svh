@@ -111,7 +111,25 @@ class ind_pred_writes extends ind_pred_base;
     end
     running = 1'b0;
     env.wait_cycles(500);
+
+    // Entry written below a held level, then the domain over its threshold again
+    wr(RegPredDisp, 32'h0000_08AC);
+    wr(dom_addr(0, DomPred), pred_word(300, 78, 3));
+    load_step(0, 3, 1, 15, 0);
+    env.wait_cycles(30);
+    wr(dom_addr(0, DomPred), pred_word(300, 78, 1));
+    load_step(0, 3, 15, 1, 0);
+    env.wait_cycles(60);
+    load_step(0, 3, 1, 15, 0);
+    env.wait_cycles(40);
+    for (int c = 0; c < 4; c++)
+      check(env.vif.core_out[c].dispatch == 4'd8, $sformatf("core %0d dispatch %0d with level 3 held after the entry was written to 1",
+                                                           c, env.vif.core_out[c].dispatch));
+    load_step(0, 3, 15, 1, 0);
+    env.wait_cycles(1200);
     env.flush();
+    progress($sformatf("%0d domain-cycles over the threshold with the entry below the held level", pm.over_below_entry));
+    check(pm.over_below_entry > 0, "no domain was over its threshold with its entry below the held level");
 
     begin
       string s = "";
