@@ -106,3 +106,13 @@
 `KPC_TEST(pred_target_release)
 `KPC_TEST(pred_target_capped)
 `KPC_TEST(pred_target_beside)
+// Independent checks of droop prediction
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_pred_latency)
+`KPC_TEST(ind_pred_enable)
+`KPC_TEST(ind_pred_writes)
+`KPC_TEST(ind_pred_thr)
+`KPC_TEST(ind_pred_shift)
+`KPC_TEST(ind_pred_reset)
+`KPC_TEST(ind_pred_foreign)
+`endif
