@@ -261,5 +261,6 @@ Reset
 Reset clears the accumulators, the input registers, the rises, the levels,
 the hold counts and the masks. The registered pin values that the mask rules
 compare with reset to the reset dispatch limit (15), stretch level 0 and
-ratio 0, so the first lock after reset starts a mask. ``pred_lim_o`` reads 15
+ratio 0. The locked ratio reads the boot ratio from reset, so the first
+cycle after reset starts a mask on every core. ``pred_lim_o`` reads 15
 and ``pred_level_o`` 0 during reset and until a level rises.
