@@ -7,8 +7,10 @@ cases through the plan and reported the faults they could show. Later
 readings of the design against the requirements added the R cases: R-1 to
 R-6 are cases worked through the RTL, R-7 to R-20 are
 findings from reading the RTL, its known issues and the independent checks,
-and R-21 to R-34 come from a search of the design for any flag, cap or
-state that only an event which it prevents itself could clear. The table
+R-21 to R-34 come from a search of the design for any flag, cap or
+state that only an event which it prevents itself could clear, and R-35 and
+R-36 from the design and the first target runs of droop prediction. DR-14 to
+DR-17 are the review findings against the prediction plan. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
 unless they name a unit testbench (``dv/unit/<unit>``).
@@ -146,6 +148,56 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - ``kpc_reg_test`` (timebase writes below the minimum refused) and the
        boundary-while-busy assertion in ``kpc_cfg``, active in every top-level
        test
+   * - DR-14
+     - High
+     - Averages kept as F += (a - F) >> k stall up to 2^k - 1 LSB short of a
+       constant input. With kf = 2 and ks = 5 each core kept F - S = 0.875
+       slot for ever, R = 3.5 stayed above a threshold of 3.2, and the domain
+       stayed at the prediction limit under constant demand.
+     - Each average is an accumulator, A += a - (A >> k). An accumulator
+       that falls to a constant input still stops up to 2^k - 1 above it,
+       so the rise is formed from the whole slots of each accumulator
+       (A >> k), which equal the input at rest from either side, and a
+       steady core has a rise of exactly 0 (Droop prediction, Averages).
+     - ``dv/unit/droop_pred`` (directed rest case: both accumulators reach
+       the input from above, rise 0, a domain at threshold 0 releases),
+       ``ind_pred_thr`` (threshold 0), ``pred_target_release``
+   * - DR-15
+     - High
+     - Steady traffic with per-cycle activity uniform in 0 to 15 crossed a
+       threshold low enough for the step target on about 5% of cycles, and
+       the planned core model held demand constant between steps, so every
+       target could be met by tuning the settings run by run.
+     - Steady traffic uses each slot with probability 1/2 per cycle, the
+       specification fixes the prediction settings (the reset values) and
+       the droop action before any target run, and a target bounds the
+       slots lost in 10^6 cycles of steady traffic at those settings.
+     - ``unit_pred_traffic`` (10^6 cycles, loss and triggers),
+       ``pred_target_step_20`` and ``pred_target_step_40`` at the reset
+       settings
+   * - DR-16
+     - High
+     - In stretch mode the droop dispatch limit is 15 at every level, so a
+       paced release changed only the stretch and started no mask. Four
+       cores at full demand went from 7.5 to 11.25 slots a cycle at a
+       release from level 2 to 1, R reached 7.3 against 4.9, and the domain
+       was throttled after every droop.
+     - A fall of a core's stretch level and an upward ratio lock of its
+       domain also start the mask. The core model's slots follow its
+       stretch level, and the release test runs in all three droop actions.
+     - ``pred_target_release`` (a prediction release and a droop release in
+       stretch, throttle and both), ``dv/unit/droop_pred`` (every start
+       cause), ``ind_pred_*`` against the cycle model
+   * - DR-17
+     - Medium
+     - The mask started on any rise of the port limit and loaded S with F,
+       so a core running below its limit when another limit released lost a
+       real load step that began in the same cycles.
+     - A rise of the port limit starts the mask only when the core's
+       activity equalled the old limit in the cycle before.
+     - ``pred_target_capped`` (a step under a peak throttle predicted like a
+       free one), ``pred_target_beside`` (a step beside a stretch release of
+       another core), ``dv/unit/droop_pred``
    * - R-1
      - High
      - A domain at ratio 30 and code 144 (minimum 140, guardband 4). DVFS is
@@ -678,3 +730,23 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - None needed.
      - Reading of ``kpc_cur_lim_sust`` and Current limits, Sustained limit;
        ``slow_sustained``, ``slow_sust_tenant``, ``ind_lim_bucket_short``
+   * - R-35
+     - High
+     - The first target run of droop prediction found the worst droop of the
+       all-core step not at the step but at the prediction release, when the
+       limit of every core of the domain rose from 12 to 15 in one cycle and
+       stepped the domain's current harder than the 16-cycle load ramp.
+     - The prediction limit joins the slow target of the ramp limiter, so a
+       lower limit is taken at once and a release is ramped one slot per
+       ``ramp_interval`` (Droop response, Dispatch ramp limiter).
+     - ``pred_target_step_20``, ``pred_target_step_40``,
+       ``pred_target_release``, ``dv/unit/droop_path``
+   * - R-36
+     - High
+     - With the prediction counters the telemetry update covers all 32 words
+       of the counter array, and its 5-bit end-word count wrapped to 0, so
+       the update would never have run and every counter would have read
+       wrong.
+     - The word count of the update is one bit wider, and the update ends
+       with word 31 in cycle w+130 (Telemetry and interrupts).
+     - ``slow_telem``, the prediction counter checks of ``ind_pred_*``
