@@ -20,6 +20,7 @@ UNITS = [
     ("droop_fe", r"kpc_droop_fe\.sv", 2),
     ("droop_resp", r"kpc_droop_resp\.sv", 2),
     ("ramp_lim", r"kpc_ramp_lim\.sv", 2),
+    ("droop_pred", r"kpc_droop_pred\.sv", 3),
     ("pwr_est", r"kpc_pwr_est\w*\.sv", 3),
     ("cur_lim", r"kpc_cur_lim\w*\.sv", 3),
     ("therm", r"kpc_therm\w*\.sv", 2),
