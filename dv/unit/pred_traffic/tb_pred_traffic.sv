@@ -23,6 +23,7 @@ module tb_pred_traffic;
   localparam int ResetThr = 78;
   localparam int ResetEntry = 2;
   localparam int ResetHold = 64;
+  localparam int RampInterval = 100;
 
   localparam int DefaultCycles = 1_000_000;
   localparam int WarmCycles = 2000;
@@ -85,6 +86,8 @@ module tb_pred_traffic;
   int              demand          [NC];
   int              prev_level      [Lanes][ND];
   int              prev_lim        [Lanes][ND];
+  int              ramped          [Lanes][NC];
+  int              ramp_count      [Lanes][NC];
   bit              prev_valid;
   bit              measuring;
   longint unsigned dispatched      [Lanes];
@@ -103,7 +106,7 @@ module tb_pred_traffic;
       glob[l] = '0;
       glob[l].action = ActionStretch;
       glob[l].droop_disp = {4'd4, 4'd8, 4'd12, 4'd15};
-      glob[l].ramp_interval = 16'd100;
+      glob[l].ramp_interval = 16'(RampInterval);
       glob[l].stagger_interval = 16'd100;
       glob[l].wake_level = 4'd4;
       glob[l].throttle_level = 4'd4;
@@ -139,6 +142,21 @@ module tb_pred_traffic;
     for (int c = 0; c < NC; c++) demand[c] = n;
   endfunction
 
+  // Advance the ramped value of a core to the next edge, the prediction limit its only slow limit
+  function automatic void ramp_step(int l, int c, int target);
+    if (target < ramped[l][c]) begin
+      ramped[l][c] = target;
+      ramp_count[l][c] = 0;
+    end else if (target == ramped[l][c]) begin
+      ramp_count[l][c] = 0;
+    end else if (ramp_count[l][c] + 1 >= RampInterval) begin
+      ramped[l][c]++;
+      ramp_count[l][c] = 0;
+    end else begin
+      ramp_count[l][c]++;
+    end
+  endfunction
+
   // Check the pins of both lanes against the rules of the specification
   function automatic void check_pins();
     for (int l = 0; l < Lanes; l++) begin
@@ -161,10 +179,11 @@ module tb_pred_traffic;
           fail($sformatf("lane %0d domain %0d level fell from %0d to %0d", l, d, prev_level[l][d],
                          level));
         for (int c = d * CPD; c < (d + 1) * CPD; c++) begin
+          ramp_step(l, c, prev_lim[l][d]);
           checks++;
-          if (int'(dispatch[l][c]) != prev_lim[l][d])
-            fail($sformatf("lane %0d core %0d dispatch %0d, expected the prediction limit %0d of the cycle before",
-                           l, c, dispatch[l][c], prev_lim[l][d]));
+          if (int'(dispatch[l][c]) != ramped[l][c])
+            fail($sformatf("lane %0d core %0d dispatch %0d, expected %0d ramped toward the prediction limit %0d of the cycle before",
+                           l, c, dispatch[l][c], ramped[l][c], prev_lim[l][d]));
         end
       end
     end
@@ -196,6 +215,8 @@ module tb_pred_traffic;
   task automatic directed_step();
     longint unsigned t0;
     int seen[ND];
+    int level_zero_at;
+    int free_at;
     fixed_demand(3);
     repeat (1000) cycle();
     for (int d = 0; d < ND; d++) begin
@@ -225,11 +246,17 @@ module tb_pred_traffic;
       if (seen[d] != 1) fail($sformatf("domain %0d: %0d prediction events after the step, expected 1", d, seen[d]));
     end
 
-    // Release under constant full demand: level 0 after two hold times and no new trigger
+    // Release under constant full demand: level 0, every pin ramped back to 15, no new trigger
     foreach (seen[d]) seen[d] = 0;
+    level_zero_at = -1;
+    free_at = -1;
     for (int k = 0; k < 3000; k++) begin
+      bit all_free = 1'b1;
       cycle();
       for (int d = 0; d < ND; d++) seen[d] += int'(pred_evt[LaneOn][d]);
+      for (int c = 0; c < NC; c++) if (dispatch[LaneOn][c] != DispFull) all_free = 1'b0;
+      if (level_zero_at < 0 && pred_level[LaneOn] == '0) level_zero_at = k;
+      if (free_at < 0 && all_free) free_at = k;
     end
     for (int d = 0; d < ND; d++) begin
       checks++;
@@ -237,7 +264,13 @@ module tb_pred_traffic;
         fail($sformatf("domain %0d: %0d new triggers and level %0d after the release under full demand", d,
                        seen[d], pred_level[LaneOn][d]));
     end
-    $display("step: predicted at the pins 5 cycles after the step, released to level 0 under full demand");
+    for (int c = 0; c < NC; c++) begin
+      checks++;
+      if (dispatch[LaneOn][c] != DispFull)
+        fail($sformatf("core %0d dispatch %0d after the release under full demand", c, dispatch[LaneOn][c]));
+    end
+    $display("step: predicted at the pins 5 cycles after the step, level 0 after %0d cycles, every pin at 15 after %0d cycles, no new trigger",
+             level_zero_at, free_at);
   endtask
 
   initial begin
@@ -259,6 +292,10 @@ module tb_pred_traffic;
     program_registers();
     fixed_demand(0);
     foreach (slots[l]) slots[l] = '0;
+    foreach (ramped[l, c]) begin
+      ramped[l][c] = 15;
+      ramp_count[l][c] = 0;
+    end
 
     // Reset, then let the averages settle on the traffic with prediction disabled
     rst_ni = 1'b0;
