@@ -12,13 +12,16 @@ typedef struct {
   string           name;
   real             v_pre[MaxDomains];      // mean before the step, volts
   real             v_min[MaxDomains];      // lowest in the window
-  real             v_first[MaxDomains];    // lowest in the first 100 cycles
+  real             v_settle[MaxDomains];   // plant level at the final load, v_reg - R * I
   real             v_end[MaxDomains];      // mean of the last 100 cycles
+  real             v_reg_lo[MaxDomains];   // regulator output over the window
+  real             v_reg_hi[MaxDomains];
   longint unsigned slots;                  // slots dispatched in the window
   longint unsigned limited;                // core-cycles with dispatch below 15
   longint unsigned stretched;              // core-cycles with stretch above 0
   int              first_limit[MaxDomains];  // cycles from the step to the first limit, -1 for none
   int              worst_at[MaxDomains];     // cycles from the step to the lowest voltage
+  bit              free_at_end;            // every pin at 15 and stretch 0 after the window
 } pred_step_rec_t;
 
 class pred_target_base extends kpc_test_base;
@@ -108,6 +111,15 @@ class pred_target_base extends kpc_test_base;
     env.wait_cycles(600);
   endtask
 
+  // Static level of a domain with every core at a slot count, from the plant and core models
+  function real settled_level(int unsigned d, int unsigned slots_per_core);
+    real i_sum = 0.0;
+    real ratio = real'(env.cg[d].ratio_now);
+    for (int unsigned c = d * KpcDefaultCfg.CoresPerDomain; c < (d + 1) * KpcDefaultCfg.CoresPerDomain; c++)
+      i_sum += env.core[c].i_leak + env.core[c].i_dyn_max * real'(slots_per_core) / 15.0 * ratio / 40.0;
+    return env.vr[d].volts() - env.pdn[d].r_ohm * i_sum;
+  endfunction
+
   // Step every core from light to full load and record the window that follows
   task automatic step_phase(string name, output pred_step_rec_t r);
     longint unsigned t0;
@@ -122,7 +134,8 @@ class pred_target_base extends kpc_test_base;
       pre_sum[d] = 0.0;
       end_sum[d] = 0.0;
       r.v_min[d] = 1.0e9;
-      r.v_first[d] = 1.0e9;
+      r.v_reg_lo[d] = 1.0e9;
+      r.v_reg_hi[d] = -1.0e9;
       r.first_limit[d] = -1;
       r.worst_at[d] = 0;
     end
@@ -144,11 +157,13 @@ class pred_target_base extends kpc_test_base;
       @(env.sampled);
       foreach (env.pdn[d]) begin
         real v = env.pdn[d].v_out;
+        real v_reg = env.vr[d].volts();
         if (v < r.v_min[d]) begin
           r.v_min[d] = v;
           r.worst_at[d] = k;
         end
-        if (k < 100 && v < r.v_first[d]) r.v_first[d] = v;
+        if (v_reg < r.v_reg_lo[d]) r.v_reg_lo[d] = v_reg;
+        if (v_reg > r.v_reg_hi[d]) r.v_reg_hi[d] = v_reg;
         if (k >= int'(window) - 100) end_sum[d] += v;
       end
       foreach (env.core[c]) begin
@@ -161,35 +176,44 @@ class pred_target_base extends kpc_test_base;
         if (env.snap.core_out[c].stretch != 2'd0) r.stretched++;
       end
     end
-    foreach (end_sum[d]) r.v_end[d] = end_sum[d] / 100.0;
-    progress($sformatf("%s: worst droop %0.2f mV, dynamic %0.2f mV below the final level, %0d slots, %0d limited and %0d stretched core-cycles",
-                       name, 1000.0 * worst_depth(r), 1000.0 * worst_dynamic(r), r.slots, r.limited, r.stretched));
+    foreach (end_sum[d]) begin
+      r.v_end[d] = end_sum[d] / 100.0;
+      r.v_settle[d] = settled_level(d, full);
+    end
+    r.free_at_end = pins_free();
+    progress($sformatf("%s: droop depth %0.2f mV below the settled level, total drop %0.2f mV from the level before the step, %0d slots, %0d limited and %0d stretched core-cycles",
+                       name, 1000.0 * worst_depth(r), 1000.0 * worst_total(r), r.slots, r.limited, r.stretched));
   endtask
 
-  // Deepest droop below the level before the step, over the domains
+  // Droop depth as measured for prediction: deepest fall below the settled level at the final load
   function real worst_depth(pred_step_rec_t r);
+    real w = 0.0;
+    foreach (r.v_settle[d]) if (r.v_settle[d] - r.v_min[d] > w) w = r.v_settle[d] - r.v_min[d];
+    return w;
+  endfunction
+
+  // Deepest fall below the level before the step, static drop included
+  function real worst_total(pred_step_rec_t r);
     real w = 0.0;
     foreach (r.v_pre[d]) if (r.v_pre[d] - r.v_min[d] > w) w = r.v_pre[d] - r.v_min[d];
     return w;
   endfunction
 
-  function real worst_first(pred_step_rec_t r);
+  // Largest distance of the settled plant from the static level, over the domains
+  function real worst_settle_error(pred_step_rec_t r);
     real w = 0.0;
-    foreach (r.v_pre[d]) if (r.v_pre[d] - r.v_first[d] > w) w = r.v_pre[d] - r.v_first[d];
+    foreach (r.v_end[d]) begin
+      real e = (r.v_end[d] > r.v_settle[d]) ? r.v_end[d] - r.v_settle[d] : r.v_settle[d] - r.v_end[d];
+      if (e > w) w = e;
+    end
     return w;
   endfunction
 
-  // Deepest droop below the settled level at full load
-  function real worst_dynamic(pred_step_rec_t r);
+  // Largest swing of a regulator output in the window
+  function real worst_reg_swing(pred_step_rec_t r);
     real w = 0.0;
-    foreach (r.v_end[d]) if (r.v_end[d] - r.v_min[d] > w) w = r.v_end[d] - r.v_min[d];
+    foreach (r.v_reg_lo[d]) if (r.v_reg_hi[d] - r.v_reg_lo[d] > w) w = r.v_reg_hi[d] - r.v_reg_lo[d];
     return w;
-  endfunction
-
-  function int worst_domain(pred_step_rec_t r);
-    int wd = 0;
-    foreach (r.v_pre[d]) if (r.v_pre[d] - r.v_min[d] > r.v_pre[wd] - r.v_min[wd]) wd = d;
-    return wd;
   endfunction
 
   // First cycle in which every core of a domain shows a dispatch limit, for two domains,

@@ -14,7 +14,7 @@ class pred_target_step extends pred_target_base;
   virtual task run();
     pred_step_rec_t off, on;
     int unsigned events_before[MaxDomains], events_after[MaxDomains];
-    real depth_ratio, first_ratio, dynamic_ratio, loss;
+    real depth_ratio, total_ratio, loss;
     setup_pred();
 
     // Prediction off, before the first boundary
@@ -39,23 +39,31 @@ class pred_target_step extends pred_target_base;
                          off.worst_at[d]));
     end
 
+    // The settled level holds only for a steady regulator and a plant that has come to rest on it
+    progress($sformatf("settled level from v_reg - R * I at %0d slots per core: plant %0.3f mV off it (off), %0.3f mV (on), regulator swing %0.3f mV (off), %0.3f mV (on)",
+                       full, 1000.0 * worst_settle_error(off), 1000.0 * worst_settle_error(on),
+                       1000.0 * worst_reg_swing(off), 1000.0 * worst_reg_swing(on)));
+    check(worst_reg_swing(off) == 0.0 && worst_reg_swing(on) == 0.0,
+          "the regulator output moved in a window, no settled level can be formed");
+    check(worst_settle_error(off) < 0.5e-3, $sformatf("the plant ends %0.3f mV off the settled level with prediction off",
+                                                      1000.0 * worst_settle_error(off)));
+    check(on.free_at_end, "pins still limited or stretched at the end of the window with prediction on");
+
     // Figures
-    check(off.slots > 0 && worst_depth(off) > 0.0 && worst_dynamic(off) > 0.0 && worst_first(off) > 0.0,
+    check(off.slots > 0 && worst_depth(off) > 0.0 && worst_total(off) > 0.0,
           "no slots or no droop with prediction off, no figure can be formed");
-    if (off.slots == 0 || worst_depth(off) <= 0.0 || worst_dynamic(off) <= 0.0 || worst_first(off) <= 0.0) return;
+    if (off.slots == 0 || worst_depth(off) <= 0.0 || worst_total(off) <= 0.0) return;
     depth_ratio = worst_depth(on) / worst_depth(off);
-    first_ratio = worst_first(on) / worst_first(off);
-    dynamic_ratio = worst_dynamic(on) / worst_dynamic(off);
+    total_ratio = worst_total(on) / worst_total(off);
     loss = real'(longint'(off.slots) - longint'(on.slots)) / real'(off.slots);
-    progress($sformatf("FIGURE resonance %0.0f MHz seed %0d: worst droop %0.2f mV on, %0.2f mV off, ratio %0.3f (target at most %0.2f)",
+    progress($sformatf("FIGURE resonance %0.0f MHz seed %0d: droop depth below the settled level %0.2f mV on, %0.2f mV off, ratio %0.3f (target at most %0.2f)",
                        res_mhz, seed, 1000.0 * worst_depth(on), 1000.0 * worst_depth(off), depth_ratio,
                        max_depth_ratio));
-    progress($sformatf("FIGURE resonance %0.0f MHz seed %0d: first 100 cycles %0.2f mV on, %0.2f mV off, ratio %0.3f; below the final level %0.2f mV on, %0.2f mV off, ratio %0.3f",
-                       res_mhz, seed, 1000.0 * worst_first(on), 1000.0 * worst_first(off), first_ratio,
-                       1000.0 * worst_dynamic(on), 1000.0 * worst_dynamic(off), dynamic_ratio));
+    progress($sformatf("FIGURE resonance %0.0f MHz seed %0d: total drop from the level before the step %0.2f mV on, %0.2f mV off, ratio %0.3f (not a target)",
+                       res_mhz, seed, 1000.0 * worst_total(on), 1000.0 * worst_total(off), total_ratio));
     progress($sformatf("FIGURE resonance %0.0f MHz seed %0d: slots in %0d cycles %0d on, %0d off, lost %0.2f%% (target at most %0.0f%%)",
                        res_mhz, seed, window, on.slots, off.slots, 100.0 * loss, 100.0 * max_loss));
-    check(depth_ratio <= max_depth_ratio, $sformatf("worst droop with prediction %0.3f of the droop without, target at most %0.2f",
+    check(depth_ratio <= max_depth_ratio, $sformatf("droop depth with prediction %0.3f of the depth without, target at most %0.2f",
                                                     depth_ratio, max_depth_ratio));
     check(loss <= max_loss, $sformatf("%0.2f%% of the slots lost to prediction, target at most %0.0f%%",
                                       100.0 * loss, 100.0 * max_loss));
