@@ -6,22 +6,53 @@ class pred_target_release extends pred_target_base;
   int unsigned stay = 2000;          // cycles the pins must stay free after the release
   int unsigned droop_cycles = 150;   // forced droop length
   int unsigned release_limit = 1000; // cycles allowed for the release
+  int unsigned ramp_interval = 100;  // RAMP_INTERVAL at reset
 
   function new(kpc_env env);
     super.new(env, "pred_target_release");
   endfunction
 
-  // Wait for every pin to be free, then require it to stay free
-  task automatic release_and_stay(string what, longint unsigned from);
+  // Wait for every pin to be free, then require it to stay free. With paced set, every
+  // rise of a dispatch pin must be one slot and come at least ramp_interval cycles after
+  // the pin last changed, because the ramp count restarts at every change.
+  task automatic release_and_stay(string what, longint unsigned from, bit paced = 1'b0);
     int unsigned n = 0;
     int unsigned bad = 0;
+    int unsigned fast_rises = 0;
+    int unsigned rises = 0;
+    int last[MaxCores];
+    longint last_change[MaxCores];
+    string profile = "";
+    foreach (last[c]) begin
+      last[c] = int'(env.vif.core_out[c].dispatch);
+      last_change[c] = -1;
+    end
     while (!pins_free() && n < release_limit) begin
       env.wait_cycles(1);
       n++;
+      foreach (last[c]) begin
+        int now = int'(env.vif.core_out[c].dispatch);
+        longint gap = longint'(env.vif.cycle) - last_change[c];
+        if (now > last[c]) begin
+          bit fast = (now != last[c] + 1) || (last_change[c] >= 0 && gap < longint'(ramp_interval));
+          rises++;
+          if (fast) fast_rises++;
+          if (paced && fast_rises <= 3)
+            check(!fast, $sformatf("%s: core %0d dispatch rose from %0d to %0d in cycle %0d, %0d cycles after its last change",
+                                   what, c, last[c], now, env.vif.cycle, gap));
+          if (c == 0) profile = {profile, (profile == "") ? "" : ", ", $sformatf("%0d at %0d", now, env.vif.cycle - from)};
+        end
+        if (now != last[c]) last_change[c] = longint'(env.vif.cycle);
+        last[c] = now;
+      end
     end
     check(pins_free(), $sformatf("%s: pins not free %0d cycles after the release started", what, release_limit));
     progress($sformatf("%s: every pin at dispatch 15 and stretch 0 %0d cycles after cycle %0d", what,
                        env.vif.cycle - from, from));
+    if (profile == "") profile = "none";
+    progress($sformatf("%s: dispatch rises of core 0 (value at cycles after %0d): %s; %0d rises over all cores, %0d faster than one slot per %0d cycles",
+                       what, from, profile, rises, fast_rises, ramp_interval));
+    if (paced) check(fast_rises == 0 && rises > 0, $sformatf("%s: %0d rises, %0d of them unpaced", what, rises, fast_rises));
     for (int k = 0; k < int'(stay); k++) begin
       env.wait_cycles(1);
       if (!pins_free()) bad++;
@@ -87,7 +118,7 @@ class pred_target_release extends pred_target_base;
                        light, full, rise, full));
     env.wait_cycles(60);
     check(!pins_free(), "prediction release: the step was not predicted");
-    release_and_stay("prediction release", from);
+    release_and_stay("prediction release", from, 1'b1);
     settle_counters();
     pred_counts(e1, c1);
     expect_events("prediction release", e0, e1, c0, c1, 1);
