@@ -13,6 +13,7 @@ testbench models.
  droop codes ─► kpc_droop_fe x32 ─► kpc_droop_resp ─► stretch level ──────────────────► cores
                      ▲                     │ droop limit, domain stretch flags
                      │ ratio, transition   ▼
+ slots used ──► kpc_droop_pred ─► prediction limit ─┐
  event deltas ─► kpc_pwr_est ─► estimates ─┬─► kpc_ramp_lim ─► dispatch limit ────────► cores
                    ▲   │ V, T              │      ▲ peak throttle, guard caps, idle
                    │   │                   ▼      │
@@ -31,6 +32,12 @@ testbench models.
   propagation inside the domain, stretch at edge 2 and the dispatch limit at
   edge 3 after the code is sampled. Droop action (stretch, throttle or both)
   switches at a period boundary with the union of both actions during a droop.
+- Droop prediction (added after release 1.0): a fast and a slow average of
+  each core's dispatch slots, a domain rise against a threshold, a
+  prediction level with entry level and paced release, and a release mask
+  that keeps the block's own releases from looking like load steps. The
+  prediction limit reaches every dispatch pin of the domain 4 edges after
+  the slot count that crosses the threshold is sampled.
 - Dispatch ramp limiter with peak-current throttle, budget-guard caps, wake
   level and staggered wake from idle. A core is judged idle by its activity
   per permitted dispatch slot, so a throttled core that wants to run wakes.
@@ -73,7 +80,7 @@ findings and their tests are in `doc/design_review.rst`, the formal proofs in
 | `dv/tb/` | Class-based testbench: AXI master, core, PDN, regulator, clock-generator and thermal models, invariant monitor, reference mirrors, cover groups |
 | `dv/ref/` | Transaction-level reference model (allocation, PI, sequencer targets) and the power-path probe |
 | `dv/tests/` | Top-level tests, the test list `top_tests.txt` and the known-failure list |
-| `dv/unit/` | Unit testbenches of the droop path, droop response, estimator, allocator, sequencer, PI, current limits and thermal units |
+| `dv/unit/` | Unit testbenches of the droop path, droop response, droop predictor (with a steady-traffic bench of the predictor and ramp limiter), estimator, allocator, sequencer, PI, current limits and thermal units |
 | `dv/formal/` | SymbiYosys harnesses and the SVA property testbenches |
 | `dv/coverage/` | Coverage exclusions, one reason per line |
 | `dv/mutants/` | Mutant table, its draw script, runner and equivalence scripts |
@@ -97,7 +104,7 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `kpc_top`, docutils on `doc/` |
-| `make test` | The header check, 9 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
+| `make test` | The header check, 10 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the line, branch and cover-group data of the runs of `make test` (rerunning only runs whose data are stale), reports per file, per unit and in total, and fails below 90% or on a cover bin with no hit that `dv/coverage/exclusions.txt` does not list with a reason. Report in `build/coverage/report.txt` |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst`, then the same properties as SVA in Verilator |
@@ -351,6 +358,35 @@ One release check is not met: `kpc_pwr_est`, `kpc_alloc`, `kpc_cfg_tables`
 and `kpc_telem` have no layout of the present netlists (see Layout and the
 first known issue). Their netlists depend only on their own RTL, which has
 not changed since, so their layouts can be run alone.
+
+## Added after release 1.0
+
+Droop prediction is the first feature after the release. The predictor
+(`kpc_droop_pred`, Droop prediction in the specification), the slot field of
+the core inputs, the prediction registers, the prediction limit in the slow
+target of the ramp limiter and the prediction counters of the telemetry are
+in the RTL and in every CI stage. The figures below are measured at the
+settings that the specification fixes (the reset values, droop action
+stretch).
+
+| Figure | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| Prediction limit at every dispatch pin of the domain | within 5 cycles of the sampling edge | 4 edges in every measured episode | `make test-top` (`ind_pred_latency`) |
+| Droop depth of an all-core step from 3 to 15 slots over 16 cycles, current 4 cycles behind, below the level settled at full load | at most 70% of the depth with prediction off | 0.312 at 20 MHz (1.33 against 4.27 mV), 0.509 at 40 MHz (1.32 against 2.59 mV); with the static drop included 0.902 and 0.955 | `make test-top` (`pred_target_step_20`, `pred_target_step_40`) |
+| Slots lost to prediction in the 2,000 cycles after that step | at most 10% | 6.76% | `make test-top` (`pred_target_step_20`, `pred_target_step_40`) |
+| Slots lost in steady traffic, every slot used with probability 1/2, 10^6 cycles | at most 1% | 0.0196%, 736 triggers per 10^6 cycles over 8 domains, measured on a unit bench of the predictor and the ramp limiter | `make test-unit` (`pred_traffic`) |
+| Release of a prediction, and of a droop in stretch, throttle and both, under constant full demand | level 0, stays there, no new trigger | prediction released to 15 after 622 cycles, one slot per ramp interval; droop releases after 195, 196 and 196 cycles with 0 prediction events | `make test-top` (`pred_target_release`) |
+| Load step under a peak throttle, and beside a stretch release of another core | predicted like any other | limit at the pins in the same cycle as on a free twin domain | `make test-top` (`pred_target_capped`, `pred_target_beside`) |
+| Predictor outputs against the unit bench's model | exact in every cycle | 0 errors in 5.3 to 6.4 million checks per seed, seeds 1, 7 and 42 | `make test-unit` (`droop_pred`) |
+| Prediction level: rise only to the entry level, one level per hold time | proved | unbounded (PDR), 1 domain of 4 cores | `make formal` |
+| Mutants of the predictor | killed | M34 to M36 killed by the predictor unit bench | `make mutants` |
+
+Still to do for the feature: the telemetry counter array (now exactly 4,096
+bits) is on flops and is not yet mapped to a single-port macro; `make synth`,
+`make pnr` (for `kpc_droop_pred` and the units whose netlists changed),
+`make gate` and `make gate-smoke` have not been run on the new RTL; the
+predictor's cover points are not in the test plan's cover groups; and the CI
+time has not been measured with the feature.
 
 ## Known issues
 
