@@ -110,6 +110,8 @@ localparam int unsigned CntDispLow  = 32;
 localparam int unsigned CntDroopEvt = 64;
 localparam int unsigned CntThermDom = 96;
 localparam int unsigned CntPeakDom  = 104;
+localparam int unsigned CntPredEvt  = 112;
+localparam int unsigned CntPredDom  = 120;
 
 // ID register value
 localparam logic [31:0] KpcIdValue = 32'h4B50_4301;

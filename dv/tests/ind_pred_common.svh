@@ -13,6 +13,7 @@ class ind_pred_base extends ind_test_base;
 
   ind_droop_model dm;
   ind_pred_model pm;
+  ind_pred_count_model pc;
   ind_ramp_model ramp;
 
   longint unsigned first_boundary;
@@ -21,6 +22,7 @@ class ind_pred_base extends ind_test_base;
   int unsigned hyst = 2;
   int unsigned nominal = 40;
   int unsigned mode_action = 0;
+  int unsigned ramp_interval = 0;
 
   // Episode figures
   int unsigned episodes = 0;
@@ -34,6 +36,8 @@ class ind_pred_base extends ind_test_base;
     env.add_ref_model(dm);
     pm = new(env.reg_ref);
     env.add_ref_model(pm);
+    pc = new(pm, env.reg_ref);
+    env.add_ref_model(pc);
     ramp = new(cap, null);
     ramp.idroop = dm;
     ramp.ipred = pm;
@@ -94,7 +98,7 @@ class ind_pred_base extends ind_test_base;
 
     // Idle threshold first, before the first estimate can mark a core idle
     wr(RegIdleThr, 0);
-    wr(RegRampInterval, 0);
+    wr(RegRampInterval, ramp_interval);
     wr(RegStaggerInterval, 0);
     short_timebase(200, 20);
     for (int d = 0; d < int'(MaxDomains); d++) begin
@@ -106,8 +110,8 @@ class ind_pred_base extends ind_test_base;
     env.wait_cycles(300);
     if (droop_path) env.calibrate_detectors(nominal);
     wr(RegCtrl, 32'h1);
-    progress($sformatf("slot mode at demand %0d, droop path %s, prediction %s from the first boundary at cycle %0d",
-                       demand, droop_path ? string'("on the rail") : string'("on forced codes"),
+    progress($sformatf("slot mode at demand %0d, droop path %s, ramp interval %0d, prediction %s from the first boundary at cycle %0d",
+                       demand, droop_path ? string'("on the rail") : string'("on forced codes"), ramp_interval,
                        enable ? string'("enabled") : string'("disabled"),
                        first_boundary));
     wait_until(first_boundary + 2);
@@ -152,17 +156,53 @@ class ind_pred_base extends ind_test_base;
                        seen_str ? $sformatf("%0d cycles after the step", t_str - t0) : "not seen"));
   endtask
 
+  // Read a prediction counter and queue the value for the counter model
+  task automatic read_pred_counter(int unsigned index, string what);
+    logic [31:0] v;
+    axi_access_t acc;
+    rd(counter_addr(index), v);
+    acc = env.axi.last_read;
+    if (acc.status != AxiOkay) return;
+    check(acc.resp_cycle - acc.hs_cycle >= 5 && acc.resp_cycle - acc.hs_cycle <= 7,
+          $sformatf("%s: counter %0d read RVALID %0d cycles after AR, expected 5 to 7", what, index,
+                    acc.resp_cycle - acc.hs_cycle));
+    pc.add_read(acc.hs_cycle, index, v, what);
+  endtask
+
+  // Read with the AR handshake in a given cycle, from the negedge of an earlier cycle
+  task automatic read_pred_counter_at(int unsigned index, longint unsigned ar_cycle, string what, output bit hit);
+    int unsigned delay_max = env.axi.valid_delay_max;
+    hit = 1'b0;
+    @(negedge env.vif.clk);
+    if (env.vif.cycle + 1 > ar_cycle) return;
+    while (env.vif.cycle + 1 < ar_cycle) @(negedge env.vif.clk);
+    env.axi.valid_delay_max = 0;
+    read_pred_counter(index, what);
+    env.axi.valid_delay_max = delay_max;
+    hit = (env.axi.last_read.hs_cycle == ar_cycle);
+  endtask
+
+  // Every prediction counter, events and level cycles of each domain
+  task automatic read_pred_counters(string what);
+    for (int i = 0; i < int'(ind_pred_count_model::Count); i++) read_pred_counter(CntPredEvt + i, what);
+  endtask
+
   // Model figures so far
   function void pred_progress(string what);
     env.flush();
-    progress($sformatf("%s: %0d entries, %0d raises, %0d release steps, %0d mask starts, %0d latencies (max %0d edges), %0d prediction-held core-cycles, %0d errors",
+    progress($sformatf("%s: %0d entries, %0d raises, %0d release steps, %0d mask starts, %0d latencies (max %0d edges), %0d prediction-held and %0d paced-release core-cycles, %0d errors",
                        what, pm.entries, pm.raises, pm.steps_down, pm.mask_starts, pm.latencies, pm.max_latency,
-                       ramp.pred_limited, pm.errors + ramp.errors + dm.errors));
+                       ramp.pred_limited, ramp.pred_ramping, pm.errors + pc.errors + ramp.errors + dm.errors));
   endfunction
 
-  // Every test must reach the pins with the predictor
-  function void pred_final(int unsigned min_entries, int unsigned min_held);
+  // Every test must reach the pins with the predictor, and the counters must follow it
+  task automatic pred_final(int unsigned min_entries, int unsigned min_held);
+    read_pred_counters("final");
     env.flush();
+    progress($sformatf("prediction counters: %0d reads checked, %0d non-zero, largest %0d events and %0d level cycles",
+                       pc.reads_checked, pc.nonzero_reads, pc.max_events, pc.max_level_cycles));
+    check(pc.reads_checked >= ind_pred_count_model::Count && pc.nonzero_reads > 0,
+          $sformatf("%0d prediction counter reads checked, %0d of them non-zero", pc.reads_checked, pc.nonzero_reads));
     progress($sformatf("%0d cycles checked by the prediction model, %0d dispatch pin checks by the ramp model",
                        pm.cycles, ramp.checks));
     check(pm.cycles > 0 && ramp.checks > 0, "the models checked nothing");
@@ -171,7 +211,7 @@ class ind_pred_base extends ind_test_base;
     check(ramp.pred_limited >= min_held, $sformatf("only %0d core-cycles held by the prediction limit, expected at least %0d",
                                                    ramp.pred_limited, min_held));
     span_report();
-  endfunction
+  endtask
 endclass
 
 `endif

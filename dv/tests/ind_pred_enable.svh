@@ -28,6 +28,7 @@ class ind_pred_enable extends ind_pred_base;
     int unsigned rounds = 8;
     longint unsigned b;
     void'($value$plusargs("ROUNDS=%d", rounds));
+    ramp_interval = 8;
     pred_setup(1'b0, 1'b0, 2, 28, 31);
     b = next_boundary(env.vif.cycle + 300);
 

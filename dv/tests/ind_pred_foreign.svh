@@ -37,6 +37,7 @@ class ind_pred_foreign extends ind_pred_base;
     logic [31:0] expect_val[$];
     logic [31:0] v;
     for (int d = 0; d < int'(MaxDomains); d++) words.push_back(dom_addr(d, DomPred));
+    ramp_interval = 2;
     pred_setup(1'b0, 1'b1, 2, 24, 31);
 
     // Known settings from management first

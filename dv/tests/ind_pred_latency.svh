@@ -12,7 +12,8 @@ class ind_pred_latency extends ind_pred_base;
     int unsigned rounds = 12;
     void'($value$plusargs("ROUNDS=%d", rounds));
 
-    // Steady traffic on domains 6 and 7 before the detectors are calibrated
+    // Steady traffic on domains 6 and 7 before the detectors are calibrated, releases paced
+    ramp_interval = 4;
     pred_setup(1'b1, 1'b1, 2, 24, 31);
     pred_progress("first boundary passed");
 

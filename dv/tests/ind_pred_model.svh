@@ -8,7 +8,7 @@
 class ind_pred_model extends kpc_ref_model;
   localparam int unsigned FastMax = 255;
   localparam int unsigned SlowMax = 4095;
-  localparam int unsigned TermMax = 4095;
+  localparam int unsigned SlotMax = 15;
   localparam int unsigned LatencyBound = 5;
 
   kpc_reg_ref regs;
@@ -31,6 +31,8 @@ class ind_pred_model extends kpc_ref_model;
 
   // Values of the cycle just processed
   int unsigned lim_now[MaxDomains];
+  int unsigned level_now[MaxDomains];  // level register, as the telemetry sees it
+  bit evt_now[MaxDomains];             // level left 0 in this cycle
   bit over_now[MaxDomains];
   bit reset_now = 1'b1;
 
@@ -91,6 +93,8 @@ class ind_pred_model extends kpc_ref_model;
       ratio[d] = KpcDefaultCfg.BootRatio;
       lock_prev[d] = 1'b0;
       lim_now[d] = 15;
+      level_now[d] = 0;
+      evt_now[d] = 1'b0;
       over_now[d] = 1'b0;
     end
     waiting.delete();
@@ -126,10 +130,15 @@ class ind_pred_model extends kpc_ref_model;
     return (regs.get(dom_addr(d, DomPred)) >> 28) & 32'h3;
   endfunction
 
-  // Average term of the rise in units of 2^-8 slot, saturated
-  static function int unsigned term(int unsigned acc, int unsigned shift);
-    longint unsigned v = longint'(acc) << (8 - shift);
-    return (v > TermMax) ? TermMax : int'(v);
+  // Whole slots of an accumulator, clipped at 15
+  static function int unsigned whole(int unsigned acc, int unsigned shift);
+    int unsigned v = acc >> shift;
+    return (v > SlotMax) ? SlotMax : v;
+  endfunction
+
+  // Domain over its threshold with the registered rise, 1/16 slot against whole slots
+  function bit over_thr(int unsigned d);
+    return 16 * rise[d] > int'(dom_thr(d));
   endfunction
 
   // Pins of a domain against the waiting triggers
@@ -194,7 +203,7 @@ class ind_pred_model extends kpc_ref_model;
     if (en != en_prev) begin
       bit any_over = 1'b0, any_held = 1'b0, any_held_over = 1'b0;
       foreach (level[d]) begin
-        bit o = dom_entry(d) != 0 && rise[d] > 16 * int'(dom_thr(d));
+        bit o = dom_entry(d) != 0 && over_thr(d);
         any_over |= o;
         any_held |= level[d] > 0;
         any_held_over |= o && level[d] > 0;
@@ -212,6 +221,8 @@ class ind_pred_model extends kpc_ref_model;
 
     // Prediction limit of this cycle from the level register and the table
     foreach (lim_now[d]) begin
+      evt_now[d] = level[d] > 0 && level_now[d] == 0;
+      level_now[d] = level[d];
       lim_now[d] = (level[d] == 0) ? 15 : table_limit(level[d]);
       if (level[d] > 0) level_cycles++;
       if (level[d] > max_level) max_level = level[d];
@@ -221,11 +232,11 @@ class ind_pred_model extends kpc_ref_model;
     foreach (level[d]) begin
       int unsigned entry = dom_entry(d);
       int unsigned h = dom_hold(d);
-      bit over_thr = rise[d] > 16 * int'(dom_thr(d));
-      bit over = en && entry != 0 && over_thr;
+      bit thr_hit = over_thr(d);
+      bit over = en && entry != 0 && thr_hit;
       if (h == 0) h = 1;
       over_now[d] = over;
-      if (over_thr && !over) disabled_over++;
+      if (thr_hit && !over) disabled_over++;
       if (over) begin
         over_cycles++;
         dom_over[d]++;
@@ -258,7 +269,7 @@ class ind_pred_model extends kpc_ref_model;
 
     // Domain rise from the accumulators of this cycle
     foreach (next_rise[d]) next_rise[d] = 0;
-    foreach (fast[c]) next_rise[c/4] += int'(term(fast[c], kf)) - int'(term(slow[c], ks));
+    foreach (fast[c]) next_rise[c/4] += int'(whole(fast[c], kf)) - int'(whole(slow[c], ks));
 
     // Mask starts and accumulators at the edge
     foreach (fast[c]) begin
@@ -317,7 +328,7 @@ class ind_pred_model extends kpc_ref_model;
   virtual function void report();
     $display("%s: %0d checks, %0d errors, %0d cycles in %0d releases, %0d over-threshold domain-cycles, %0d entries from level 0, %0d raises, %0d release steps, max level %0d",
              name, checks, errors, cycles, releases, over_cycles, entries, raises, steps_down, max_level);
-    $display("%s: %0d domain-cycles above level 0, rise %0d to %0d (2^-8 slot), %0d over the threshold while disabled or off, %0d over with the entry below the level",
+    $display("%s: %0d domain-cycles above level 0, rise %0d to %0d slots, %0d over the threshold while disabled or off, %0d over with the entry below the level",
              name, level_cycles, min_rise, max_rise, disabled_over, over_below_entry);
     $display("%s: %0d mask starts (%0d limit rises, %0d stretch falls, %0d ratio rises), %0d masked updates",
              name, mask_starts, disp_starts, stretch_starts, ratio_starts, masked_updates);
@@ -327,6 +338,169 @@ class ind_pred_model extends kpc_ref_model;
              dom_entries[2], dom_entries[3], dom_entries[4], dom_entries[5], dom_entries[6], dom_entries[7]);
     $display("%s: %0d latencies measured, max %0d edges, bound %0d,%s, %0d entries already under the limit",
              name, latencies, max_latency, LatencyBound, latency_report(), prelimited);
+  endfunction
+endclass
+
+
+// Prediction event and level counters of the telemetry, read over AXI
+class ind_pred_count_model extends kpc_ref_model;
+  localparam int unsigned First = CntPredEvt;
+  localparam int unsigned Count = 2 * MaxDomains;
+
+  ind_pred_model pred;
+  kpc_reg_ref regs;
+
+  // Input cycles counted since release, and the counter value after each window update
+  typedef struct {
+    longint unsigned strobe;
+    longint unsigned value;
+  } update_t;
+  longint unsigned running[Count];
+  update_t updates[Count][$];
+  longint unsigned strobes[$];
+
+  // Reads waiting for their request cycle
+  typedef struct {
+    longint unsigned request;
+    int unsigned index;
+    logic [31:0] data;
+    string what;
+  } read_t;
+  read_t reads[$];
+
+  longint unsigned last_cycle = 0;
+  longint unsigned release_cycle = 0;
+  bit active = 1'b0;
+
+  // Figures
+  longint unsigned reads_checked = 0, event_reads = 0, level_reads = 0, nonzero_reads = 0, clear_reads = 0;
+  longint unsigned old_edge_reads = 0, new_edge_reads = 0, update_reads = 0, window_updates = 0;
+  longint unsigned max_events = 0, max_level_cycles = 0;
+
+  function new(ind_pred_model pred, kpc_reg_ref regs);
+    super.new("ind_pred_count_model");
+    this.pred = pred;
+    this.regs = regs;
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (running[i]) begin
+      running[i] = 0;
+      updates[i].delete();
+    end
+    strobes.delete();
+  endfunction
+
+  // Queue a completed counter read, AR handshake in cycle ar
+  function void add_read(longint unsigned ar, int unsigned index, logic [31:0] data, string what);
+    read_t r;
+    r.request = ar + 2;
+    r.index = index;
+    r.data = data;
+    r.what = what;
+    if (index < First || index >= First + Count) begin
+      error($sformatf("%s: counter %0d is not a prediction counter", what, index));
+      return;
+    end
+    if (last_cycle != 0 && r.request <= last_cycle)
+      error($sformatf("counter read with request cycle %0d queued after the model passed cycle %0d", r.request,
+                      last_cycle));
+    reads.push_back(r);
+  endfunction
+
+  // Value a request in cycle r reads: the update of the latest strobe w with r >= w + 5 + 4k
+  function longint unsigned expected(int unsigned index, longint unsigned r, output int edge_kind);
+    int unsigned k = index / 4;
+    int unsigned i = index - First;
+    edge_kind = 0;
+    for (int n = updates[i].size() - 1; n >= 0; n--) begin
+      longint unsigned w = updates[i][n].strobe;
+      if (r >= w + 5 + 4 * k) begin
+        if (r == w + 5 + 4 * k) edge_kind = 2;
+        return updates[i][n].value;
+      end
+      if (r == w + 4 + 4 * k) edge_kind = 1;
+    end
+    return 0;
+  endfunction
+
+  function void check_read(read_t r);
+    int edge_kind = 0;
+    longint unsigned want = expected(r.index, r.request, edge_kind);
+    reads_checked++;
+    if (r.index < CntPredDom) begin
+      event_reads++;
+      if (want > max_events) max_events = want;
+    end else begin
+      level_reads++;
+      if (want > max_level_cycles) max_level_cycles = want;
+    end
+    if (want != 0) nonzero_reads++;
+    if (edge_kind == 1) old_edge_reads++;
+    if (edge_kind == 2) new_edge_reads++;
+    if (r.request < release_cycle + 32) clear_reads++;
+    foreach (strobes[n]) if (r.request >= strobes[n] + 2 && r.request <= strobes[n] + 130) update_reads++;
+    checks++;
+    if (r.data !== 32'(want))
+      error($sformatf("%s: counter %0d requested in cycle %0d read %0d, expected %0d", r.what, r.index, r.request,
+                      r.data, want));
+  endfunction
+
+  virtual function void cycle(const ref kpc_snap_t s);
+    last_cycle = s.cycle;
+    if (pred.reset_now) begin
+      active = 1'b0;
+      clear();
+    end else begin
+      if (!active) begin
+        active = 1'b1;
+        release_cycle = s.cycle;
+        clear();
+      end
+
+      // Inputs of this cycle
+      foreach (pred.level_now[d]) begin
+        if (pred.evt_now[d]) running[d]++;
+        if (pred.level_now[d] != 0) running[MaxDomains+d]++;
+      end
+
+      // Window strobe, and counter i updated with the inputs up to w + i
+      if (regs.window_now) begin
+        strobes.push_back(s.cycle);
+        window_updates++;
+      end
+      while (strobes.size() > 0 && strobes[0] + First + Count < s.cycle) void'(strobes.pop_front());
+      foreach (strobes[n]) begin
+        longint unsigned i = s.cycle - strobes[n];
+        if (i >= First && i < First + Count) begin
+          update_t u;
+          u.strobe = strobes[n];
+          u.value = running[i-First] & 32'hFFFF_FFFF;
+          updates[i-First].push_back(u);
+          if (updates[i-First].size() > 4) void'(updates[i-First].pop_front());
+        end
+      end
+    end
+
+    // Reads requested in this cycle
+    while (reads.size() > 0 && reads[0].request <= s.cycle) begin
+      read_t r = reads.pop_front();
+      if (r.request == s.cycle) check_read(r);
+      else error($sformatf("counter read requested in cycle %0d was not checked in order", r.request));
+    end
+  endfunction
+
+  // Counts of the model so far, for the progress lines
+  function longint unsigned total(int unsigned index);
+    return running[index-First];
+  endfunction
+
+  virtual function void report();
+    $display("%s: %0d reads checked (%0d of event counters, %0d of level counters, %0d non-zero), %0d during the array clear, %0d during an update",
+             name, reads_checked, event_reads, level_reads, nonzero_reads, clear_reads, update_reads);
+    $display("%s: %0d reads in the last old-value cycle, %0d in the first new-value cycle, %0d window updates, largest values read %0d events and %0d level cycles",
+             name, old_edge_reads, new_edge_reads, window_updates, max_events, max_level_cycles);
   endfunction
 endclass
 

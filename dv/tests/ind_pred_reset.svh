@@ -57,6 +57,8 @@ class ind_pred_reset extends ind_pred_base;
       env.axi.write(dom_addr(0, DomPred), pred_word(40, 30, 3), wst, 4'hF, RequesterMgmt, 2);
       env.axi.read(RegPredShift, v, rst);
     join
+    read_pred_counter(CntPredDom, "array clear");
+    read_pred_counter(CntPredEvt, "array clear");
     env.axi.valid_delay_max = delay_max;
     check(wst == AxiOkay && rst == AxiOkay, $sformatf("first accesses after release: write %s, read %s",
                                                       env.axi.status_name(wst), env.axi.status_name(rst)));
@@ -80,6 +82,9 @@ class ind_pred_reset extends ind_pred_base;
       env.wait_cycles(400);
     end
     pred_progress("before the reset");
+    read_pred_counters("before the reset");
+    env.flush();
+    check(pc.nonzero_reads >= 2, $sformatf("only %0d prediction counters non-zero before the reset", pc.nonzero_reads));
 
     fork
       reset_mid_episode($urandom_range(1, 6));
@@ -116,6 +121,7 @@ class ind_pred_reset extends ind_pred_base;
     progress($sformatf("%0d pins checked 1 ps after the pin fell, %0d releases seen by the prediction model",
                        async_checks, pm.releases));
     check(limited_at_reset > 0, "no core was limited when the reset came");
+    check(pc.clear_reads >= 2, $sformatf("%0d prediction counter reads in the array clear, expected 2", pc.clear_reads));
     check(pm.releases == 2, $sformatf("%0d releases seen by the prediction model, expected 2", pm.releases));
     check(pm.max_level == 3, $sformatf("highest level %0d, expected 3 from the entry written after reset",
                                        pm.max_level));

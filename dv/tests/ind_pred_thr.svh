@@ -65,8 +65,8 @@ class ind_pred_thr extends ind_pred_base;
     env.wait_cycles(300);
     env.flush();
 
-    progress($sformatf("rise seen from %0d to %0d, threshold 1023 needs above %0d", pm.min_rise, pm.max_rise,
-                       16 * ThrMax));
+    progress($sformatf("rise seen from %0d to %0d slots, threshold %0d needs a rise of %0d, above the %0d slots of 4 cores",
+                       pm.min_rise, pm.max_rise, ThrMax, ThrMax / 16 + 1, 4 * 15));
     watching = 1'b0;
     progress($sformatf("core-cycles below 15 per domain: %0d %0d %0d %0d | %0d %0d %0d %0d", low_pins[0], low_pins[1],
                        low_pins[2], low_pins[3], low_pins[4], low_pins[5], low_pins[6], low_pins[7]));

@@ -20,7 +20,7 @@ class ind_pred_writes extends ind_pred_base;
 
   // One setting written with a random legal value
   task automatic random_write();
-    int unsigned pick = $urandom_range(0, 5);
+    int unsigned pick = $urandom_range(0, 6);
     int unsigned d = $urandom_range(0, MaxDomains - 1);
     logic [31:0] v;
     string what;
@@ -41,6 +41,11 @@ class ind_pred_writes extends ind_pred_base;
         v = {20'h0, 4'($urandom_range(0, 10)), 4'($urandom_range(4, 13)), 4'($urandom_range(8, 15))};
         wr(RegPredDisp, v);
         what = "table";
+      end
+      6: begin
+        v = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 24);
+        wr(RegRampInterval, v);
+        what = "ramp interval";
       end
       default: begin
         logic [31:0] old_v = dom_pred[d];
@@ -84,6 +89,7 @@ class ind_pred_writes extends ind_pred_base;
     int unsigned rounds = 16;
     void'($value$plusargs("ROUNDS=%d", rounds));
     mode_action = 2;
+    ramp_interval = 6;
     pred_setup(1'b0, 1'b1, 2, 20, 27);
     running = 1'b1;
     fork
@@ -137,7 +143,7 @@ class ind_pred_writes extends ind_pred_base;
       progress($sformatf("writes:%s, %0d of them with a dispatch pin held below 15", s, held_writes));
     end
     check(held_writes >= rounds, $sformatf("only %0d writes met a held limit", held_writes));
-    check(writes.size() == 6, $sformatf("only %0d kinds of setting written", writes.size()));
+    check(writes.size() == 7, $sformatf("only %0d kinds of setting written", writes.size()));
     check(pm.stretch_starts > 0 && pm.disp_starts > 0, $sformatf("mask starts: %0d by stretch, %0d by limit rises",
                                                                  pm.stretch_starts, pm.disp_starts));
     pred_final(rounds / 2, 200);

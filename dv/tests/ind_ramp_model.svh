@@ -15,6 +15,7 @@ class ind_ramp_model extends kpc_ref_model;
   int unsigned ramp[MaxCores];
   int unsigned count[MaxCores];
   int unsigned disp_next[MaxCores];
+  bit pred_low[MaxCores];  // last drop taken from the prediction limit, release not finished
 
   // Idle flags from the estimate records
   typedef struct {
@@ -38,7 +39,9 @@ class ind_ramp_model extends kpc_ref_model;
   longint unsigned cycles = 0, steps_up = 0, drops = 0, throttled = 0, droop_limited = 0, dom_checks = 0;
   longint unsigned zero_cap = 0, idle_core_cycles = 0, wake_requests = 0, grants = 0, blocked = 0;
   longint unsigned idle_rises = 0;
-  longint unsigned pred_limited = 0;
+  longint unsigned pred_limited = 0, pred_target = 0, pred_ramping = 0, pred_steps_up = 0, both_min = 0;
+  longint unsigned pred_with_peak = 0, pred_with_guard = 0, pred_with_both = 0;
+  longint unsigned pred_below_others = 0, pred_above_others = 0;
 
   function new(ind_capture cap, kpc_droop_model droop = null);
     super.new("ind_ramp_model");
@@ -52,6 +55,7 @@ class ind_ramp_model extends kpc_ref_model;
       ramp[c] = KpcDefaultCfg.DispatchReset;
       count[c] = 0;
       disp_next[c] = KpcDefaultCfg.DispatchReset;
+      pred_low[c] = 1'b0;
       strobes[c].delete();
       run_min[c] = 15;
       idle[c] = 1'b0;
@@ -184,6 +188,7 @@ class ind_ramp_model extends kpc_ref_model;
       int unsigned g = r.guard_cap[c];
       int unsigned ri = r.glob.ramp_interval;
       int unsigned lim = 15;
+      bit pred_min = 1'b0;
 
       // Pins against the value loaded at the last edge
       checks++;
@@ -203,32 +208,54 @@ class ind_ramp_model extends kpc_ref_model;
       if (g < target) target = g;
       if (idle[c] && r.glob.wake_level < target) target = r.glob.wake_level;
 
+      // Prediction limit of the domain joins the slow target
+      if (ipred != null) begin
+        bit capped = g < 15;
+        if (ipred.lim_now[d] < 15 && (r.peak_thr[d] || capped)) begin
+          if (r.peak_thr[d] && capped) pred_with_both++;
+          else if (r.peak_thr[d]) pred_with_peak++;
+          else pred_with_guard++;
+          if (ipred.lim_now[d] < target) pred_below_others++;
+          else if (ipred.lim_now[d] > target) pred_above_others++;
+        end
+        pred_min = ipred.lim_now[d] < target;
+        if (pred_min) begin
+          target = ipred.lim_now[d];
+          pred_target++;
+        end
+        if (pred_min || (ipred.lim_now[d] == target && target < 15)) both_min++;
+      end
+
       // Ramp step at this edge
       if (!unblocked[c]) blocked++;
       if (target < ramp[c]) begin
         ramp[c] = target;
         count[c] = 0;
         drops++;
+        pred_low[c] = pred_min;
       end else if (target == ramp[c] || !unblocked[c]) count[c] = 0;
       else if (ri == 0) begin
         ramp[c] = target;
         count[c] = 0;
         steps_up++;
+        if (pred_low[c]) pred_steps_up++;
       end else if (count[c] + 1 >= ri) begin
         ramp[c]++;
         count[c] = 0;
         steps_up++;
+        if (pred_low[c]) pred_steps_up++;
       end else count[c]++;
+      if (ramp[c] >= target && !pred_min) pred_low[c] = 1'b0;
 
-      // Droop and prediction limits of this cycle bound the next pin value
+      // Droop limit of this cycle bounds the next pin value
       if (idroop != null) lim = idroop.lim_now[c];
       else if (droop != null) lim = droop.lim_prev[c];
       if (lim < ramp[c]) droop_limited++;
-      if (ipred != null && ipred.lim_now[d] < lim) begin
-        lim = ipred.lim_now[d];
-        if (lim < ramp[c]) pred_limited++;
-      end
       disp_next[c] = (lim < ramp[c]) ? lim : ramp[c];
+      if (ipred != null && ramp[c] < lim) begin
+        if (pred_min && ramp[c] == target) pred_limited++;
+        else if (pred_low[c] && ramp[c] < target) pred_ramping++;
+      end
     end
   endfunction
 
@@ -238,8 +265,11 @@ class ind_ramp_model extends kpc_ref_model;
     $display("%s: %0d idle core-cycles, %0d idle rises, %0d wake requests, %0d grants, %0d blocked core-cycles",
              name, idle_core_cycles, idle_rises, wake_requests, grants, blocked);
     if (ipred != null)
-      $display("%s: %0d core-cycles held by the prediction limit below the droop limit and the ramp", name,
-               pred_limited);
+      $display("%s: %0d core-cycles with the prediction limit lowest in the target (%0d lowest or tied), %0d pins held at it, %0d pins in a paced prediction release, %0d release steps",
+               name, pred_target, both_min, pred_limited, pred_ramping, pred_steps_up);
+    if (ipred != null)
+      $display("%s: prediction limit beside a peak throttle only %0d, a guard cap only %0d, both %0d core-cycles, below them %0d, above them %0d",
+               name, pred_with_peak, pred_with_guard, pred_with_both, pred_below_others, pred_above_others);
   endfunction
 endclass
 

@@ -3,10 +3,6 @@
 `ifndef PRED_TARGET_COMMON_SVH
 `define PRED_TARGET_COMMON_SVH
 
-// Telemetry counters of prediction
-localparam int unsigned CntPredEvt = 112;
-localparam int unsigned CntPredDom = 120;
-
 // Result of one load step on the PDN plant
 typedef struct {
   string           name;
