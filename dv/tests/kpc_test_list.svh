@@ -115,4 +115,7 @@
 `KPC_TEST(ind_pred_shift)
 `KPC_TEST(ind_pred_reset)
 `KPC_TEST(ind_pred_foreign)
+`KPC_TEST(ind_pred_count)
+`KPC_TEST(ind_pred_ratio)
+`KPC_TEST(ind_pred_caps)
 `endif
