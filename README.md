@@ -398,6 +398,30 @@ missed target or a weakness found by a test, a probe or reasoning.
   stopped by the memory killer with six routes at once, and the four were
   then stopped to leave time for the final checks. Their last passes are on
   netlists cut from one synthesis of the whole layout top.
+- Droop prediction is not closed: the telemetry counter array is not yet
+  on a single-port macro, and `make synth`, `make pnr`, `make gate` and
+  `make gate-smoke` have not been run on the RTL with the predictor (see
+  Added after release 1.0). The predictor has no cover points in the test
+  plan's cover groups.
+- The droop depth target of prediction is met on the depth below the level
+  at which the rail settles at full load (0.312 and 0.509 of the depth with
+  prediction off). The total drop from the level before the step, which
+  includes the static drop of the plant (25.6 mV at full load), is 0.902 and
+  0.955 of that without prediction, because no predictor changes the static
+  drop.
+- In the step tests the droop path never acts, because the detectors are
+  calibrated so that full load alone is no droop, and seed 2 repeats seed 1
+  exactly, because the plant and the step are deterministic. The deepest
+  point with prediction is at its last ramp step (14 to 15), which every core
+  of a domain takes in the same cycle.
+- Steady traffic triggers prediction 736 times in 10^6 cycles over 8 domains
+  at the reset settings, at a cost of 0.0196% of the slots.
+- A droop release in throttle and both actions raises the dispatch limit of
+  every core of a domain together (4, 8, 12, 15 at the hold-time pace), as
+  specified. The ringing of those steps is not measured by any target.
+- The predictor proof covers the level rules only. The averages, masks and
+  threshold compare are checked by the unit testbench and the cycle model,
+  and the unit relies on the register block to refuse illegal shifts.
 - The socket guarantee holds by construction for every window after the
   first of an episode. The window after a first window stays below the
   platform limit only when the throttle is deep enough for the inequality in
