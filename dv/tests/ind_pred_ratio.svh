@@ -11,6 +11,7 @@ class ind_pred_ratio extends ind_pred_base;
   // Steps per direction of the lock, early (inside the mask) or late
   int unsigned up_early = 0, up_late = 0, down_early = 0, down_late = 0;
   int unsigned up_early_entered = 0, up_late_entered = 0, down_early_entered = 0, down_late_entered = 0;
+  int unsigned up_end = 0, up_end_entered = 0;  // steps around the end of the mask
   int unsigned locks_up = 0, locks_down = 0, locks_same = 0;
 
   function new(kpc_env env);
@@ -36,9 +37,11 @@ class ind_pred_ratio extends ind_pred_base;
       end
       begin
         bit up = target > ratio;
-        int unsigned offset = $urandom_range(0, 3) == 0 ? $urandom_range(MaskLength, MaskLength + 30) :
-            $urandom_range(0, 12);
+        int unsigned pick = $urandom_range(0, 7);
+        int unsigned offset = (pick < 4) ? $urandom_range(0, 12) :
+            ((pick < 6) ? $urandom_range(MaskLength - 4, MaskLength + 2) : $urandom_range(MaskLength + 5, MaskLength + 30));
         bit early = offset < 16;
+        bit at_end = !early && offset <= MaskLength + 2;
         longint unsigned e0;
         ratio = target;
         if (up) locks_up++;
@@ -58,6 +61,9 @@ class ind_pred_ratio extends ind_pred_base;
         if (up && early) begin
           up_early++;
           if (pm.dom_entries[d] > e0) up_early_entered++;
+        end else if (up && at_end) begin
+          up_end++;
+          if (pm.dom_entries[d] > e0) up_end_entered++;
         end else if (up) begin
           up_late++;
           if (pm.dom_entries[d] > e0) up_late_entered++;
@@ -74,7 +80,7 @@ class ind_pred_ratio extends ind_pred_base;
   endtask
 
   virtual task run();
-    int unsigned toggles = 8;
+    int unsigned toggles = 10;
     void'($value$plusargs("ROUNDS=%d", toggles));
     foreach (env.vr[d]) begin
       env.vr[d].slew_cycles = 1;
@@ -111,12 +117,13 @@ class ind_pred_ratio extends ind_pred_base;
 
     progress($sformatf("clock locks: %0d up, %0d down, %0d at the same ratio; mask starts by ratio rises %0d",
                        locks_up, locks_down, locks_same, pm.ratio_starts));
-    progress($sformatf("steps after an upward lock: %0d early (%0d entered), %0d late (%0d entered)", up_early,
-                       up_early_entered, up_late, up_late_entered));
+    progress($sformatf("steps after an upward lock: %0d early (%0d entered), %0d at the end of the mask (%0d entered), %0d late (%0d entered)",
+                       up_early, up_early_entered, up_end, up_end_entered, up_late, up_late_entered));
     progress($sformatf("steps after a downward lock: %0d early (%0d entered), %0d late (%0d entered)", down_early,
                        down_early_entered, down_late, down_late_entered));
-    check(up_early >= 4 && down_early >= 4, $sformatf("only %0d early steps after upward and %0d after downward locks",
-                                                      up_early, down_early));
+    check(up_early >= 4 && down_early >= 4 && up_end >= 2, $sformatf(
+          "only %0d early steps after upward and %0d after downward locks, %0d at the end of the mask", up_early,
+          down_early, up_end));
     check(up_early_entered == 0, $sformatf("%0d of %0d steps inside the mask of a ratio rise entered prediction",
                                            up_early_entered, up_early));
     check(down_early_entered == down_early, $sformatf("only %0d of %0d steps after a ratio lowering entered prediction",

@@ -133,7 +133,22 @@ class ind_pred_writes extends ind_pred_base;
                                                            c, env.vif.core_out[c].dispatch));
     load_step(0, 3, 15, 1, 0);
     env.wait_cycles(1200);
+
+    // Entry written to 0 while level 2 is held and the domain is still over its threshold
+    wr(dom_addr(0, DomPred), pred_word(200, 78, 2));
+    load_step(0, 3, 1, 15, 0);
+    env.wait_cycles(12);
+    wr(dom_addr(0, DomPred), pred_word(200, 78, 0));
+    env.wait_cycles(40);
+    for (int c = 0; c < 4; c++)
+      check(env.vif.core_out[c].dispatch == 4'd10, $sformatf("core %0d dispatch %0d with level 2 held after the entry was written to 0",
+                                                            c, env.vif.core_out[c].dispatch));
+    load_step(0, 3, 15, 1, 0);
+    env.wait_cycles(800);
     env.flush();
+    for (int c = 0; c < 4; c++)
+      check(env.vif.core_out[c].dispatch == 4'd15, $sformatf("core %0d dispatch %0d after the release with the entry at 0",
+                                                            c, env.vif.core_out[c].dispatch));
     progress($sformatf("%0d domain-cycles over the threshold with the entry below the held level", pm.over_below_entry));
     check(pm.over_below_entry > 0, "no domain was over its threshold with its entry below the held level");
 
