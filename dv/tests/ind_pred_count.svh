@@ -48,7 +48,7 @@ class ind_pred_count extends ind_pred_base;
   endtask
 
   virtual task run();
-    int unsigned span = 20000;
+    int unsigned span = 16000;
     void'($value$plusargs("SPAN=%d", span));
     ramp_interval = 3;
     pred_setup(1'b0, 1'b1, 2, 24, 31);

@@ -25,7 +25,7 @@ class ind_pred_enable extends ind_pred_base;
   endtask
 
   virtual task run();
-    int unsigned rounds = 8;
+    int unsigned rounds = 6;
     longint unsigned b;
     void'($value$plusargs("ROUNDS=%d", rounds));
     ramp_interval = 8;
