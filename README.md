@@ -372,8 +372,8 @@ stretch).
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Prediction limit at every dispatch pin of the domain | within 5 cycles of the sampling edge | 4 edges in every measured entry (24 to 92 entries per run) | `make test-top` (`ind_pred_latency` and the other `ind_pred_` tests) |
-| Dispatch pins against an independent cycle model of the predictor and the ramp limiter | exact in every cycle | 0 mismatches in 10 tests at seeds 1 to 3, with the prediction limit beside peak throttles and guard caps, enables at boundaries, register writes in mid-episode, thresholds 0 and 1023, shift extremes and a reset in mid-episode | `make test-top` (`ind_pred_*`) |
-| Mask at an upward ratio lock | a step in the mask is not predicted, one after it is | 0 of 48 steps within 12 cycles of an upward lock predicted, 24 of 24 at the end of the mask and 37 of 37 after a downward lock | `make test-top` (`ind_pred_ratio`) |
+| Dispatch pins against an independent cycle model of the predictor and the ramp limiter | exact in every cycle | 0 mismatches in 10 tests at seed 1 of the test list (seeds 2 and 3 also pass when run by hand), with the prediction limit beside peak throttles and guard caps, enables at boundaries, register writes in mid-episode, thresholds 0 and 1023, shift extremes and a reset in mid-episode | `make test-top` (`ind_pred_*`) |
+| Mask at an upward ratio lock | a step in the mask is not predicted, one after it is | over seeds 1 to 3 (seed 1 in the test list): 0 of 48 steps within 12 cycles of an upward lock predicted, 24 of 24 at the end of the mask and 37 of 37 after a downward lock | `make test-top` (`ind_pred_ratio`) |
 | Prediction event and level-cycle counters | as the telemetry rules state | about 200 reads per seed equal to the model, at the cycles where the window update switches from old to new values | `make test-top` (`ind_pred_count`) |
 | Droop depth of an all-core step from 3 to 15 slots over 16 cycles, current 4 cycles behind, below the level settled at full load | at most 70% of the depth with prediction off | 0.312 at 20 MHz (1.33 against 4.27 mV), 0.509 at 40 MHz (1.32 against 2.59 mV); with the static drop included 0.902 and 0.955 | `make test-top` (`pred_target_step_20`, `pred_target_step_40`) |
 | Slots lost to prediction in the 2,000 cycles after that step | at most 10% | 6.76% | `make test-top` (`pred_target_step_20`, `pred_target_step_40`) |
