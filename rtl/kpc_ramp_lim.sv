@@ -9,6 +9,7 @@ module kpc_ramp_lim
     input  logic                            rst_ni,
     input  glob_regs_t                      glob_i,
     input  disp_t      [  Cfg.NumCores-1:0] droop_lim_i,
+    input  disp_t      [Cfg.NumDomains-1:0] pred_lim_i,
     input  logic       [Cfg.NumDomains-1:0] peak_thr_i,
     input  disp_t      [  Cfg.NumCores-1:0] guard_cap_i,
     input  logic       [  Cfg.NumCores-1:0] idle_i,
@@ -42,11 +43,13 @@ module kpc_ramp_lim
     disp_t throttle_cap;
     disp_t guard_cap;
     disp_t idle_cap;
+    disp_t slow_cap;
 
     assign throttle_cap = peak_thr_i[D] ? glob_i.throttle_level : DispFull;
     assign guard_cap    = (guard_cap_i[c] < GuardFloor) ? GuardFloor : guard_cap_i[c];
     assign idle_cap     = idle_i[c] ? glob_i.wake_level : DispFull;
-    assign target[c]    = disp_min(disp_min(throttle_cap, guard_cap), idle_cap);
+    assign slow_cap     = disp_min(disp_min(throttle_cap, guard_cap), idle_cap);
+    assign target[c]    = disp_min(slow_cap, pred_lim_i[D]);
   end
 
   // Wake requests
@@ -172,6 +175,10 @@ module kpc_ramp_lim
     a_droop_limit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_d[c] <= droop_lim_i[c])
     else $error("kpc_ramp_lim: core %0d dispatch above its droop limit", c);
+
+    a_pred_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_d[c] <= pred_lim_i[c/CPD])
+    else $error("kpc_ramp_lim: core %0d dispatch above its domain's prediction limit", c);
 
     a_step_one :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

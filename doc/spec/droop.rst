@@ -7,7 +7,8 @@ level and a dispatch-slot limit. It has three units. Each of the 32
 compares it with count thresholds of its domain. ``kpc_droop_resp`` computes
 those thresholds, holds a 4-level state per core with paced release and
 propagation inside the domain, and drives the stretch pins and the droop
-dispatch limit. ``kpc_ramp_lim`` combines the droop limit with the slow
+dispatch limit. ``kpc_ramp_lim`` combines the droop limit and the
+prediction limit of the core's domain (see Droop prediction) with the slow
 limits (peak-current throttle, budget guard, wake from idle) and drives the
 dispatch pins.
 
@@ -266,9 +267,11 @@ Dispatch ramp limiter
 ``J`` per core, a wake-pending bit per core, and per domain a 16-bit stagger
 count ``G`` and a round-robin pointer ``p``. Its slow target is
 
-``S[c] = min(peak_thr_i[d] ? throttle_level : 15, max(guard_cap_i[c], 1), idle_i[c] ? wake_level : 15)``
+``S[c] = min(peak_thr_i[d] ? throttle_level : 15, max(guard_cap_i[c], 1), idle_i[c] ? wake_level : 15, pred_lim_i[d])``
 
-with ``throttle_level`` and ``wake_level`` from the global registers.
+with ``throttle_level`` and ``wake_level`` from the global registers and
+``pred_lim_i[d]`` the prediction limit of the core's domain (see Droop
+prediction).
 ``idle_i`` is the idle flag of ``kpc_pwr_est``, which compares a core's
 activity with the threshold scaled by the lowest dispatch limit of its window
 (see Power estimation, Idle). A core held at ``wake_level`` that still issues
@@ -334,10 +337,16 @@ Output
 ~~~~~~
 
 ``dispatch_o[c]`` loads ``min(R', droop_lim_i[c])`` at every edge, with
-``R'`` the next ramped value. It therefore never exceeds the droop limit of
-the cycle before, and it follows the droop limit within one edge. The droop
-limit is not ramped. A droop release in throttle mode raises the dispatch
-limit at the pace of the droop hold time.
+``R'`` the next ramped value. It therefore never exceeds the droop limit or
+the prediction limit of the cycle before, and it follows the droop limit and
+a falling prediction limit within one edge. This holds in every droop
+action, because the prediction limit acts on dispatch alone. The droop limit
+is not ramped, so a droop release in throttle mode raises the dispatch limit
+at the pace of the droop hold time. A prediction release is ramped like the
+other slow limits, one slot per ``ramp_interval``. Releasing the prediction
+limit of every core of a domain at once would step the domain's current in
+one cycle, and that step rings the power delivery network harder than the
+load step that the prediction was holding back.
 
 Reset values
 ------------
@@ -540,6 +549,10 @@ Ports
      - in
      - ``disp_t`` per core
      - droop dispatch limit
+   * - ``pred_lim_i``
+     - in
+     - ``disp_t`` per domain
+     - prediction dispatch limit, from ``kpc_droop_pred``
    * - ``peak_thr_i``
      - in
      - 1 bit per domain
@@ -564,6 +577,7 @@ The units carry concurrent assertions that a level rises only to its target
 and falls by at most one per edge and only when the hold count has expired,
 that a stretch above 0 appears only at the level and with stretch in the
 effective action, that a droop event marks a level leaving 0, that
-``dispatch_o`` never exceeds the droop limit of the cycle before, and that
+``dispatch_o`` never exceeds the droop limit or the prediction limit of the
+cycle before and equals the least of its limits, and that
 the ramped value rises by at most one per ``ramp_interval`` cycles when
 pacing is on.

@@ -99,3 +99,23 @@
 `KPC_TEST(ind_cap_off)
 `KPC_TEST(ind_alloc_pi_busy)
 `endif
+// Droop prediction targets
+`KPC_TEST_FILE(pred_target_step)
+`KPC_INCLUDED_TEST(pred_target_step_20)
+`KPC_INCLUDED_TEST(pred_target_step_40)
+`KPC_TEST(pred_target_release)
+`KPC_TEST(pred_target_capped)
+`KPC_TEST(pred_target_beside)
+// Independent checks of droop prediction
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_pred_latency)
+`KPC_TEST(ind_pred_enable)
+`KPC_TEST(ind_pred_writes)
+`KPC_TEST(ind_pred_thr)
+`KPC_TEST(ind_pred_shift)
+`KPC_TEST(ind_pred_reset)
+`KPC_TEST(ind_pred_foreign)
+`KPC_TEST(ind_pred_count)
+`KPC_TEST(ind_pred_ratio)
+`KPC_TEST(ind_pred_caps)
+`endif

@@ -13,6 +13,7 @@ testbench models.
  droop codes ─► kpc_droop_fe x32 ─► kpc_droop_resp ─► stretch level ──────────────────► cores
                      ▲                     │ droop limit, domain stretch flags
                      │ ratio, transition   ▼
+ slots used ──► kpc_droop_pred ─► prediction limit ─┐
  event deltas ─► kpc_pwr_est ─► estimates ─┬─► kpc_ramp_lim ─► dispatch limit ────────► cores
                    ▲   │ V, T              │      ▲ peak throttle, guard caps, idle
                    │   │                   ▼      │
@@ -31,6 +32,12 @@ testbench models.
   propagation inside the domain, stretch at edge 2 and the dispatch limit at
   edge 3 after the code is sampled. Droop action (stretch, throttle or both)
   switches at a period boundary with the union of both actions during a droop.
+- Droop prediction (added after release 1.0): a fast and a slow average of
+  each core's dispatch slots, a domain rise against a threshold, a
+  prediction level with entry level and paced release, and a release mask
+  that keeps the block's own releases from looking like load steps. The
+  prediction limit reaches every dispatch pin of the domain 4 edges after
+  the slot count that crosses the threshold is sampled.
 - Dispatch ramp limiter with peak-current throttle, budget-guard caps, wake
   level and staggered wake from idle. A core is judged idle by its activity
   per permitted dispatch slot, so a throttled core that wants to run wakes.
@@ -73,7 +80,7 @@ findings and their tests are in `doc/design_review.rst`, the formal proofs in
 | `dv/tb/` | Class-based testbench: AXI master, core, PDN, regulator, clock-generator and thermal models, invariant monitor, reference mirrors, cover groups |
 | `dv/ref/` | Transaction-level reference model (allocation, PI, sequencer targets) and the power-path probe |
 | `dv/tests/` | Top-level tests, the test list `top_tests.txt` and the known-failure list |
-| `dv/unit/` | Unit testbenches of the droop path, droop response, estimator, allocator, sequencer, PI, current limits and thermal units |
+| `dv/unit/` | Unit testbenches of the droop path, droop response, droop predictor (with a steady-traffic bench of the predictor and ramp limiter), estimator, allocator, sequencer, PI, current limits and thermal units |
 | `dv/formal/` | SymbiYosys harnesses and the SVA property testbenches |
 | `dv/coverage/` | Coverage exclusions, one reason per line |
 | `dv/mutants/` | Mutant table, its draw script, runner and equivalence scripts |
@@ -97,7 +104,7 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `kpc_top`, docutils on `doc/` |
-| `make test` | The header check, 8 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
+| `make test` | The header check, 10 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the line, branch and cover-group data of the runs of `make test` (rerunning only runs whose data are stale), reports per file, per unit and in total, and fails below 90% or on a cover bin with no hit that `dv/coverage/exclusions.txt` does not list with a reason. Report in `build/coverage/report.txt` |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst`, then the same properties as SVA in Verilator |
@@ -186,6 +193,7 @@ the same tasks took up to ten times the CPU time.
 | Sequencer ordering: voltage before a frequency raise, rail never below the active table's minimum of the locked (and requested) ratio in every cycle with table writes between disable and enable free, four-phase order | 1 domain, full V/F table | proved, k-induction at k = 3 | 268 s |
 | The same | 2 domains | proved, k-induction at k = 4 | 430 s |
 | Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 11 s |
+| Prediction level: rise only to the entry level while enabled and never at a threshold of 960 or more (out of reach of 15 slots per core), one level per hold time at most, exactly one hold time after a level change when never over since | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 4 s |
 | Allocator stages: search grants within the budget and equal to the claims when they fit, core parts within partition budgets, domain budgets within their bound | 2 partitions, 2 cores, 1 domain | proved, k-induction at k = 4 | 39 s |
 | Whole allocator: partition budgets plus the unmapped reservation within L, every guarantee when the floor claims fit, core budgets within partition budgets and the domain bound, cores outside every partition at 0, map unconstrained | 2 partitions by 2 cores, stages as proved contracts | proved, k-induction at k = 1 in four tasks | about 330 s (phases 54, serial 144, surplus 113, prove 18) |
 
@@ -307,8 +315,10 @@ SHA-256 of each netlist is written to the unit's check log and, with its
 cells and synthesis time, to `pnr/netlists/summary.txt` in the build folder.
 
 Every reduced-size row above was laid out from its unit's netlist of the
-present RTL: the SHA-256 in each unit's check log equals that of
-`make pnr-netlists` on the present commit. The units were laid out in several
+release: the SHA-256 in each unit's check log equals that of
+`make pnr-netlists` on the release commit. `kpc_droop_pred`, added after the
+release, is in the unit list of `make pnr` but has not been laid out, and
+the units whose netlists it changed have not been laid out again. The units were laid out in several
 batches of separate `make pnr` runs with `KPC_PNR_UNITS`, 2 or 3 threads
 each. A detailed route of one of the four largest units takes 6 to 12 GB
 (`kpc_pwr_est` peaked at 12.6 GB), so at most three of them can route at
@@ -331,23 +341,83 @@ simulation.
 
 ## Release status
 
-This is release 1.0. Every feature of the requirements is built, no known
-data corruption or hang is open, and these checks pass on the release
-commit:
+Release 1.0 is commit 165ec11 ("Give the layouts of the last four units and
+state release 1.0"), whose RTL and tests are those of b3f4726. Every feature
+of the requirements is built in it, no known data corruption or hang is
+open, and these checks pass on it. The commits after it add droop
+prediction, which is not yet closed (see Added after release 1.0), so the
+layout and gate-level figures below are those of the release, not of the
+present RTL.
 
 | Check | Figure | Target |
 | --- | --- | --- |
 | Full-size synthesis at 400 MHz | +464.2 ps worst setup slack, 0 of 86,722 endpoints violating, 401,956 cells | `make synth` |
-| Layout of the reduced top's units | 17 of 17 units pass from the present netlists, worst WC setup +356.82 ps (`kpc_pi`), worst hold +3.43 ps (`kpc_alloc`, BC) | `make pnr` |
+| Layout of the reduced top's units | 17 of 17 units pass from the release's netlists, worst WC setup +356.82 ps (`kpc_pi`), worst hold +3.43 ps (`kpc_alloc`, BC) | `make pnr` |
 | Layout of the sustained-limit unit at full size, ring on the RAM macro | pass, +348.40 / +20.78 ps at WC (RTL unchanged since the run) | `make pnr-full` |
 | Gate level from X, smoke, throttle action | pass, pass, pass (68 s, 83 s and 5,112 s of simulation) | `make gate`, `make gate-smoke`, `make gate-throttle` |
 | Lint, tests, elaboration, coverage, proofs, mutants | pass from a clean clone: 139 top-level tests, 8 unit testbenches, every proof, 30 mutant rows | `bash .ci/run` |
+
+## Added after release 1.0
+
+Droop prediction is the first feature after the release. The predictor
+(`kpc_droop_pred`, Droop prediction in the specification), the slot field of
+the core inputs, the prediction registers, the prediction limit in the slow
+target of the ramp limiter and the prediction counters of the telemetry are
+in the RTL and in every CI stage. The figures below are measured at the
+settings that the specification fixes (the reset values, droop action
+stretch).
+
+| Figure | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| Prediction limit at every dispatch pin of the domain | within 5 cycles of the sampling edge | 4 edges in every measured entry (24 to 92 entries per run) | `make test-top` (`ind_pred_latency` and the other `ind_pred_` tests) |
+| Dispatch pins against an independent cycle model of the predictor and the ramp limiter | exact in every cycle | 0 mismatches in 10 tests at seed 1 of the test list (seeds 2 and 3 also pass when run by hand), with the prediction limit beside peak throttles and guard caps, enables at boundaries, register writes in mid-episode, thresholds 0 and 1023, shift extremes and a reset in mid-episode | `make test-top` (`ind_pred_*`) |
+| Mask at an upward ratio lock | a step in the mask is not predicted, one after it is | over seeds 1 to 3 (seed 1 in the test list): 0 of 48 steps within 12 cycles of an upward lock predicted, 24 of 24 at the end of the mask and 37 of 37 after a downward lock | `make test-top` (`ind_pred_ratio`) |
+| Prediction event and level-cycle counters | as the telemetry rules state | about 200 reads per seed equal to the model, at the cycles where the window update switches from old to new values | `make test-top` (`ind_pred_count`) |
+| Droop depth of an all-core step from 3 to 15 slots over 16 cycles, current 4 cycles behind, below the level settled at full load | at most 70% of the depth with prediction off | 0.312 at 20 MHz (1.33 against 4.27 mV), 0.509 at 40 MHz (1.32 against 2.59 mV); with the static drop included 0.902 and 0.955 | `make test-top` (`pred_target_step_20`, `pred_target_step_40`) |
+| Slots lost to prediction in the 2,000 cycles after that step | at most 10% | 6.76% | `make test-top` (`pred_target_step_20`, `pred_target_step_40`) |
+| Slots lost in steady traffic, every slot used with probability 1/2, 10^6 cycles | at most 1% | 0.0196%, 736 triggers per 10^6 cycles over 8 domains, measured on a unit bench of the predictor and the ramp limiter | `make test-unit` (`pred_traffic`) |
+| Release of a prediction, and of a droop in stretch, throttle and both, under constant full demand | level 0, stays there, no new trigger | prediction released to 15 after 622 cycles, one slot per ramp interval; droop releases after 195, 196 and 196 cycles with 0 prediction events | `make test-top` (`pred_target_release`) |
+| Load step under a peak throttle, and beside a stretch release of another core | predicted like any other | limit at the pins in the same cycle as on a free twin domain | `make test-top` (`pred_target_capped`, `pred_target_beside`) |
+| Predictor outputs against the unit bench's model | exact in every cycle | 0 errors in 5.3 to 6.4 million checks per seed, seeds 1, 7 and 42 | `make test-unit` (`droop_pred`) |
+| Prediction level: rise only to the entry level, one level per hold time | proved | unbounded (PDR), 1 domain of 4 cores | `make formal` |
+| Mutants of the predictor | killed | M34 to M36 killed by the predictor unit bench | `make mutants` |
+
+Still to do for the feature: the telemetry counter array (now exactly 4,096
+bits) is on flops and is not yet mapped to a single-port macro; `make synth`,
+`make pnr` (for `kpc_droop_pred` and the units whose netlists changed),
+`make gate` and `make gate-smoke` have not been run on the new RTL; the
+predictor's cover points are not in the test plan's cover groups; and the CI
+time has not been measured with the feature.
 
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
+- Droop prediction is not closed: the telemetry counter array is not yet
+  on a single-port macro, and `make synth`, `make pnr`, `make gate` and
+  `make gate-smoke` have not been run on the RTL with the predictor (see
+  Added after release 1.0). The predictor has no cover points in the test
+  plan's cover groups.
+- The droop depth target of prediction is met on the depth below the level
+  at which the rail settles at full load (0.312 and 0.509 of the depth with
+  prediction off). The total drop from the level before the step, which
+  includes the static drop of the plant (25.6 mV at full load), is 0.902 and
+  0.955 of that without prediction, because no predictor changes the static
+  drop.
+- In the step tests the droop path never acts, because the detectors are
+  calibrated so that full load alone is no droop, and seed 2 repeats seed 1
+  exactly, because the plant and the step are deterministic. The deepest
+  point with prediction is at its last ramp step (14 to 15), which every core
+  of a domain takes in the same cycle.
+- Steady traffic triggers prediction 736 times in 10^6 cycles over 8 domains
+  at the reset settings, at a cost of 0.0196% of the slots.
+- A droop release in throttle and both actions raises the dispatch limit of
+  every core of a domain together (4, 8, 12, 15 at the hold-time pace), as
+  specified. The ringing of those steps is not measured by any target.
+- The predictor proof covers the level rules only. The averages, masks and
+  threshold compare are checked by the unit testbench and the cycle model,
+  and the unit relies on the register block to refuse illegal shifts.
 - The socket guarantee holds by construction for every window after the
   first of an episode. The window after a first window stays below the
   platform limit only when the throttle is deep enough for the inequality in
