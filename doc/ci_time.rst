@@ -201,3 +201,10 @@ about 360 less than before, and nothing else changed. The last full run took
 9,681 CPU-seconds, so a run should now take about 5,600, about 50 minutes
 on 2 cores with the stage tails and about 20 minutes on 8 cores. No full run
 of ``.ci/run`` was made on this machine, because layout jobs shared it.
+
+The release commit was then run in full from a clean clone, pinned to 2
+cores with ``taskset -c 0,1``, while a second full run used the other 6
+cores. It passed in 5,351 s and 9,782 CPU-seconds, with the test stage
+at 4,740 CPU-seconds against 2,219 on the idle machine, so both runs slowed
+each other. That figure is over the aim of 60 minutes, and no undisturbed
+2-core run has been made since.

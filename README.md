@@ -176,11 +176,16 @@ reset timebase unless the test says otherwise.
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +464.2 ps worst setup slack, 0 of 86,722 endpoints violating (rail check voltage to the sustained limit power), 401,956 cells (-274.8 ps before the socket check registered the platform limit) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
-clean clone with an empty HOME and `CI=true` in 1,027 s (17 minutes) and
-4,843 CPU-seconds on the idle 8-core build machine: lint to 9 s, test to 438 s
-(2,219 CPU-seconds), elab and coverage to 447 s, formal to 643 s (505) and
-mutants to 1,027 s (2,099). No run pinned to 2 cores has been made; from the
-CPU-seconds it is expected at about 45 minutes.
+clean clone of the release with an empty HOME and `CI=true`, pinned to 2 cores
+with `taskset -c 0,1`, in 5,351 s and 9,782 CPU-seconds: lint to 20 s,
+test to 2,657 s (4,740 CPU-seconds), elab to 2,680 s, coverage to 2,687 s,
+formal to 3,327 s (1,174) and mutants to 5,351 s (3,822). A second run, of
+the present commit with droop prediction, used the other 6 cores for its
+first 3,435 s, and the same stages took about twice the CPU time of earlier
+runs on the idle machine (test 4,740 against 2,219 CPU-seconds), so the
+figure overstates an idle 2-core machine. That second run passed in 3,435 s
+and 12,286 CPU-seconds on 6 cores (test to 1,644 s, formal to 2,147 s,
+mutants to 3,435 s, 36 mutant rows).
 
 ### Formal
 
@@ -450,9 +455,11 @@ missed target or a weakness found by a test, a probe or reasoning.
   build, and M11 and M13 because their lines are gone from the
   sustained-limit and thermal units. Two later draws added M32 (current
   limits) and M33 (thermal unit) to bring it back to 30.
-- `.ci/run` has not been measured pinned to 2 cores (`taskset -c 0,1`). Its
-  4,843 CPU-seconds on 8 cores put it at about 45 minutes there, against a
-  target of under 60.
+- `.ci/run` pinned to 2 cores took 5,351 s on the release commit, over the
+  aim of 60 minutes. The run shared the machine with a second CI run, and
+  its stages took about twice their CPU time on the idle machine, so an idle
+  2-core machine should need less, but no undisturbed 2-core run has been
+  made, and no build time has been cut since.
 - Mutant M21 is waived (reason in `dv/mutants/waivers.txt`). It is
   equivalent in Verilator only, because Verilator maps an out-of-range write
   onto element 0. M15 is proved equivalent at 4 partitions by 4 cores, where
