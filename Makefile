@@ -7,6 +7,7 @@ TOP        := kpc_top
 RTL_F      := rtl/kpc.f
 LINT_VLT   := rtl/kpc_lint.vlt
 TB_F       := dv/tb/kpc_tb.f
+MACRO_F    := dv/tb/kpc_macros.f
 REF_F      := dv/ref/kpc_ref.f
 TB_OBJ     := $(BUILD)/tb
 TB_BIN     := $(TB_OBJ)/Vkpc_tb
@@ -17,7 +18,7 @@ COVERAGE   ?= 1
 COV_F      := dv/scripts/verilator_cov.f
 
 VERILATOR_SIM_FLAGS := -f dv/scripts/verilator_sim.f -j $(JOBS)
-VERILATOR_TB_FLAGS  := -f $(RTL_F) -f $(REF_F) -f $(TB_F) --top-module kpc_tb
+VERILATOR_TB_FLAGS  := -f $(RTL_F) -f $(MACRO_F) -f $(REF_F) -f $(TB_F) --top-module kpc_tb
 
 # Line, branch and user coverage in the simulation builds (COVERAGE=0 builds without)
 ifeq ($(COVERAGE),1)
@@ -32,9 +33,11 @@ all: lint test elab
 ## lint: Verilator -Wall and slang on the shipped build, docutils on the documents
 lint: lint-verilator lint-slang lint-doc
 
+# The RAM macros are read from their simulation models, which stand in for
+# the platform's black boxes
 lint-verilator:
 	@echo "lint: verilator -Wall on $(TOP)"
-	verilator --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall $(LINT_VLT) -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
 
 # slang waivers: unique case keeps a default so that an illegal encoding goes to a
 # known state; width casts that are no-ops at full size are needed at reduced sizes
@@ -42,7 +45,7 @@ SLANG_FLAGS := -Wextra -Werror -Wno-case-redundant-default -Wno-useless-cast
 
 lint-slang:
 	@echo "lint: slang on $(TOP)"
-	slang $(SLANG_FLAGS) -f $(RTL_F) --top $(TOP)
+	slang $(SLANG_FLAGS) -f $(RTL_F) -f $(MACRO_F) --top $(TOP)
 
 lint-doc:
 	@echo "lint: docutils on doc/*.rst"
@@ -53,7 +56,7 @@ lint-doc:
 ## elab: Yosys reads the whole design and checks structure
 elab:
 	@mkdir -p $(BUILD)/elab
-	bash syn/elab.sh $(RTL_F) $(TOP) $(BUILD)/elab
+	bash syn/elab.sh $(RTL_F) $(TOP) $(BUILD)/elab $(MACRO_F)
 
 ## test: register header, unit testbenches, the reference model self-test, top-level tests and the model checks
 test: test-header test-unit test-ref test-top test-models
@@ -72,7 +75,7 @@ test-ref:
 		--top-module kpc_ref_selftest -Mdir $(BUILD)/ref_selftest -o selftest
 	$(BUILD)/ref_selftest/selftest
 
-TB_DEPS := $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) \
+TB_DEPS := $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/ref/*.sv dv/ref/*.svh dv/tests/*.svh) \
 	$(TB_F) $(REF_F) dv/scripts/verilator_sim.f
 
 tb: $(TB_BIN)

@@ -8,8 +8,9 @@ readings of the design against the requirements added the R cases: R-1 to
 R-6 are cases worked through the RTL, R-7 to R-20 are
 findings from reading the RTL, its known issues and the independent checks,
 R-21 to R-34 come from a search of the design for any flag, cap or
-state that only an event which it prevents itself could clear, and R-35 and
-R-36 from the design and the first target runs of droop prediction. DR-14 to
+state that only an event which it prevents itself could clear, R-35 and
+R-36 from the design and the first target runs of droop prediction, and
+R-37 from the simulation model of the RAM macros. DR-14 to
 DR-17 are the review findings against the prediction plan. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
@@ -750,3 +751,19 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - The word count of the update is one bit wider, and the update ends
        with word 31 in cycle w+130 (Telemetry and interrupts).
      - ``slow_telem``, the prediction counter checks of ``ind_pred_*``
+   * - R-37
+     - High
+     - The sustained-current ring read the word leaving the running sum once
+       and used the RAM output over the following update cycles, one domain
+       per cycle, relying on the output holding between accesses. The
+       platform macros give valid read data only in the cycle after a read,
+       so at full size every domain after the first would have subtracted an
+       unknown bucket. The flop array used in simulation held its output, so
+       no test could see it.
+     - The ring reads the leaving word again in every update cycle (Current
+       limits, Sustained limit). The testbench now simulates the macros with
+       models whose output is random, or X at gate level, in every cycle that
+       does not follow a read.
+     - ``dv/unit/cur_lim`` (fails on the earlier ring with the macro model),
+       ``slow_sustained``, ``slow_sust_vfall``, ``slow_sust_tenant``,
+       ``ind_lim_bucket_short``

@@ -117,6 +117,7 @@ module kpc_cur_lim_sust
   logic        [ND*BucketW-1:0] ram_rdata;
   logic                         ram_req;
   logic                         ram_we;
+  logic                         ring_active;
   addr_t                        ram_addr;
   bucket_t     [        ND-1:0] acc_sum;
   logic        [        ND-1:0] acc_carry;
@@ -181,8 +182,8 @@ module kpc_cur_lim_sust
     assign ram_wdata[d*BucketW+:BucketW] = acc_q[d];
   end
 
-  // The RAM output holds between accesses, so the word read at the close is
-  // used over the eight update cycles without a copy
+  // Read data is valid only in the cycle after a read, so the leaving word
+  // is read again in every update cycle rather than copied to flops
   assign old_bucket = need_read_q ? ram_rdata[unsigned'(int'(upd_dom_q))*BucketW+:BucketW] : '0;
   assign run_next   = (window_q > ring_count_t'(1)) ? upd1_diff_q + run_t'(acc_q[upd1_dom_q]) : '0;
 
@@ -244,7 +245,8 @@ module kpc_cur_lim_sust
   end
 
   // Write the new bucket, then read the one leaving the window
-  assign ram_req  = close || (ring_state_q == RingRead && need_read_q);
+  assign ring_active = ring_state_q == RingRead || ring_state_q == RingUpdate;
+  assign ram_req  = close || (ring_active && need_read_q);
   assign ram_we   = close;
   assign ram_addr = close ? wp_q : read_addr_q;
 

@@ -18,13 +18,12 @@ export SDC_FILE      = $(KPC_SYN_DIR)/constraints.sdc
 
 # Front end and synthesis
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_DEFINES    = -D KPC_ASAP7
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
 # Allow the rail current reciprocal, a 256 x 32 constant table that Yosys
-# infers as a read-only memory and maps to logic. Writable arrays stay at or
-# below 4,096 bits on flops, and the sustained ring is a macro.
+# infers as a read-only memory and maps to logic. Writable arrays below
+# 4,096 bits stay on flops, and larger ones are macros.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # Keep each unit a module of its own, down to the droop front end, so that
@@ -32,9 +31,9 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 100
 
-# Sustained-current ring macro
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+# RAM macros of the sustained-current ring and the telemetry counters
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

@@ -4,6 +4,7 @@ set -uo pipefail
 flist=$1
 top=$2
 out=$3
+macros=${4:+-f $4}
 mkdir -p "$out"
 log="$out/elab.log"
 
@@ -13,7 +14,7 @@ echo "elab: reading $flist (top $top) with read_slang"
 # is an undriven net of the source. Unnamed ones are the frontend's own don't-care
 # mux inputs and are not nets of the design.
 yosys -q -l "$log" -p "
-  read_slang -f $flist --top $top
+  read_slang -f $flist $macros --top $top
   hierarchy -check -top $top
   proc
   flatten

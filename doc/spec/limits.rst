@@ -458,9 +458,11 @@ updates a running sum per domain.
 
 The ring is a 64-word by 256-bit single-port RAM, one 32-bit bucket per
 domain in each word. The close writes the new word in cycle ``c`` and reads
-the word that leaves the running sum in cycle ``c + 1``. These are the only
-RAM accesses, and no word is read that was not written since the last
-restart.
+the word that leaves the running sum in cycle ``c + 1``. Because the RAM
+gives valid read data only in the cycle after a read, the same word is read
+again in each of the ``ND`` update cycles that follow, from ``c + 2`` to
+``c + ND + 1``. These are the only RAM accesses, and no word is read that
+was not written since the last restart.
 
 The unit then computes the allowances of the domains in index order. The
 computation of domain ``d`` starts in cycle ``a = c + 12 + 37*d`` and reads

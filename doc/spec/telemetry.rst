@@ -77,7 +77,12 @@ Counting happens in two steps. Each counter has a 16-bit window counter that
 counts input cycles, and at every window strobe the window counters are added
 into the 32-bit counters through one shared adder. The 32-bit counters sit in a
 32-word by 128-bit array, four counters to a word (index i is word i/4, lane
-i mod 4), which is built from flops.
+i mod 4). The array is placed as two 128-word by 64-bit single-port RAM
+macros side by side, of which the lower 32 words are used. The macros have
+no write mask and give valid read data only in the cycle after a read, so
+the update reads a whole word, adds into a copy of it and writes the whole
+word back, and a counter read takes its lane in the cycle after the array
+is read.
 
 The inputs are registered once before they count. The update that follows a
 window strobe in cycle w empties counter i's window counter in cycle w+2+i, so

@@ -29,7 +29,7 @@ mkdir -p "$out"
 echo "gate: compiling $netlist"
 models=("$cells"/*RVT*.v "$cells/empty.v")
 iverilog -g2012 -o "$out/sim_$mode" -s kpc_gate_tb \
-  "$root/dv/gate/kpc_gate_tb.sv" "$root/dv/gate/fakeram7_64x256.v" \
+  "$root/dv/gate/kpc_gate_tb.sv" $(sed "s|^|$root/|" "$root/dv/tb/kpc_macros.f") \
   "$netlist" "${models[@]}" > "$out/compile_$mode.log" 2>&1 || {
   echo "gate: FAILED, Icarus did not compile the netlist"
   tail -n 30 "$out/compile_$mode.log"

@@ -1,0 +1,2 @@
+dv/tb/macros/fakeram7_64x256.sv
+dv/tb/macros/fakeram7_128x64.sv
