@@ -100,7 +100,7 @@ printf "%s\n" "${units[@]}" |
   NUM_CORES=$num_cores xargs -P "$jobs" -I{} bash "$root/syn/pnr_unit.sh" "$out" {} || true
 failed=()
 for unit in "${units[@]}"; do
-  if ! grep -q "PASSED" "$out/units/$unit/check.log" 2>/dev/null; then
+  if ! tail -n 1 "$out/units/$unit/check.log" 2>/dev/null | grep -q "PASSED"; then
     failed+=("$unit")
   fi
 done

@@ -41,7 +41,7 @@ grep -E "cells$" "$synth_dir/reports/asap7/kpc/base/synth_stat.txt" | tail -n 1
 # Lay it out with the same configuration, constraints and checks as the units
 NUM_CORES=$num_cores bash "$root/syn/pnr_unit.sh" "$out" "$unit" || true
 check=$out/units/$unit/check.log
-if ! grep -q "PASSED" "$check" 2>/dev/null; then
+if ! tail -n 1 "$check" 2>/dev/null | grep -q "PASSED"; then
   echo "pnr full $unit: FAILED, see $check"
   exit 1
 fi

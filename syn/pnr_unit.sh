@@ -52,5 +52,19 @@ if ! (cd "$flow_dir" && "${flow_make[@]}" run RUN_SCRIPT="$root/syn/pnr_corners.
 fi
 
 # Check routing, DRC and timing at both corners
-python3 "$root/syn/pnr_check.py" "$flow_dir" 2>&1 | sed "s/^pnr_check:/pnr $unit:/" | tee -a "$check_log"
-exit "${PIPESTATUS[0]}"
+result=$(python3 "$root/syn/pnr_check.py" "$flow_dir" 2>&1 | sed "s/^pnr_check:/pnr $unit:/")
+check_rc=$?
+
+# Require every RAM macro of the netlist to be placed and timed, and keep
+# the verdict on the last line
+macros=$(grep -cE "^\s*fakeram7_[0-9x]+ " "$dir/$unit.v" || true)
+placed=$(grep -c "^pnr $unit: macro .* placed" <<< "$result" || true)
+{
+  head -n -1 <<< "$result"
+  echo "pnr $unit: $macros RAM macros in the netlist, $placed placed and timed"
+  tail -n 1 <<< "$result"
+} | tee -a "$check_log"
+if [ "$placed" -ne "$macros" ]; then
+  stop "$((macros - placed)) RAM macros not placed and timed"
+fi
+exit "$check_rc"
