@@ -46,6 +46,10 @@ class kpc_core_model;
   longint unsigned ramp_start = 0;
   bit          ramp_set = 1'b0;
 
+  // Scripted demand, one value per cycle from script_start, ahead of the ramp
+  int unsigned script[$];
+  longint unsigned script_start = 0;
+
   // Slots of the current cycle
   int unsigned demand = 0;
   int unsigned slots = 0;
@@ -84,6 +88,7 @@ class kpc_core_model;
 
   function void set_demand(int unsigned level);
     traffic = 1'b0;
+    script.delete();
     ramp_set = 1'b1;
     ramp_from = (level > 15) ? 15 : level;
     ramp_to = ramp_from;
@@ -94,11 +99,18 @@ class kpc_core_model;
   // Demand ramps linearly from one value to another over rise cycles from cycle start
   function void load_step(int unsigned from, int unsigned to, int unsigned rise, longint unsigned start);
     traffic = 1'b0;
+    script.delete();
     ramp_set = 1'b1;
     ramp_from = (from > 15) ? 15 : from;
     ramp_to = (to > 15) ? 15 : to;
     ramp_cycles = rise;
     ramp_start = start;
+  endfunction
+
+  // Replay a demand sequence from a cycle on, then fall back to the ramp
+  function void play(int unsigned values[$], longint unsigned start);
+    script = values;
+    script_start = start;
   endfunction
 
   function void set_traffic(bit on);
@@ -110,6 +122,7 @@ class kpc_core_model;
     longint span;
     if (traffic) return $countones(15'($urandom));
     if (!slot_mode || !ramp_set) return int'($floor(activity * 15.0 + 0.5));
+    if (cycle >= script_start && cycle < script_start + longint'(script.size())) return script[cycle - script_start];
     if (cycle < ramp_start) return ramp_from;
     if (ramp_cycles == 0 || cycle >= ramp_start + ramp_cycles) return ramp_to;
     span = longint'(ramp_to) - longint'(ramp_from);

@@ -103,6 +103,8 @@
 `KPC_TEST_FILE(pred_target_step)
 `KPC_INCLUDED_TEST(pred_target_step_20)
 `KPC_INCLUDED_TEST(pred_target_step_40)
+`KPC_INCLUDED_TEST(pred_target_step_droop_20)
+`KPC_INCLUDED_TEST(pred_target_step_droop_40)
 `KPC_TEST(pred_target_release)
 `KPC_TEST(pred_target_capped)
 `KPC_TEST(pred_target_beside)

@@ -6,7 +6,7 @@
 // Result of one load step on the PDN plant
 typedef struct {
   string           name;
-  real             v_pre[MaxDomains];      // mean before the step, volts
+  real             v_pre[MaxDomains];      // mean of the quiet cycles before the traffic, volts
   real             v_min[MaxDomains];      // lowest in the window
   real             v_settle[MaxDomains];   // plant level at the final load, v_reg - R * I
   real             v_end[MaxDomains];      // mean of the last 100 cycles
@@ -15,7 +15,12 @@ typedef struct {
   longint unsigned slots;                  // slots dispatched in the window
   longint unsigned limited;                // core-cycles with dispatch below 15
   longint unsigned stretched;              // core-cycles with stretch above 0
+  longint unsigned pre_limited;            // the same in the traffic and the gap before the step
+  longint unsigned pre_stretched;
   int              first_limit[MaxDomains];  // cycles from the step to the first limit, -1 for none
+  int              first_stretch[MaxDomains];
+  int              last_stretch[MaxDomains];
+  int              droops[MaxDomains];       // cycles in which the domain's stretch rose from 0
   int              worst_at[MaxDomains];     // cycles from the step to the lowest voltage
   bit              free_at_end;            // every pin at 15 and stretch 0 after the window
 } pred_step_rec_t;
@@ -31,6 +36,15 @@ class pred_target_base extends kpc_test_base;
   int unsigned     seed = 1;
   longint unsigned first_boundary;
   int unsigned     period_cycles = 4000;
+
+  // Stimulus of the seed, replayed in the runs with and without prediction
+  int unsigned     background = 256;      // cycles of traffic before the gap
+  int unsigned     max_gap = 63;
+  int unsigned     quiet = 100;           // cycles at light load that give the level before the step
+  int unsigned     start_phase;           // step of the earliest domain, cycles after a strobe window start
+  int unsigned     phase[MaxDomains];     // delay of each domain's step
+  int unsigned     gap[MaxDomains];       // cycles at light load from the end of the traffic to the step
+  int unsigned     traffic[MaxCores][$];  // demand per cycle of each core
 
   function new(kpc_env env, string name);
     super.new(env, name);
@@ -116,70 +130,160 @@ class pred_target_base extends kpc_test_base;
     return env.vr[d].volts() - env.pdn[d].r_ohm * i_sum;
   endfunction
 
-  // Step every core from light to full load and record the window that follows
+  // Draw the stimulus of the seed once, before either run
+  function void draw_stimulus();
+    void'($urandom(seed));
+    start_phase = $urandom_range(0, env.evt_window - 1);
+    foreach (phase[d]) phase[d] = $urandom_range(0, rise - 1);
+    foreach (gap[d]) gap[d] = $urandom_range(0, max_gap);
+
+    // Each core uses 2 or 3 slots, or 3 or 4, at random in every cycle. The fast average then
+    // never exceeds the largest value nor the slow one falls below the smallest, so a core
+    // rises by at most 1 slot and a domain by at most 4, below the 5 of the reset threshold.
+    foreach (traffic[c]) begin
+      int unsigned low = $urandom_range(light - 1, light);
+      traffic[c].delete();
+      repeat (background) traffic[c].push_back(low + $urandom_range(0, 1));
+    end
+    progress($sformatf("seed %0d: step %0d cycles into a strobe window, %0d cycles of traffic, domain delays %s, gaps %s",
+                       seed, start_phase, background, list_text(phase), list_text(gap)));
+  endfunction
+
+  function string list_text(int unsigned v[MaxDomains]);
+    string s = "";
+    foreach (v[d]) s = {s, (d == 0) ? "" : " ", $sformatf("%0d", v[d])};
+    return s;
+  endfunction
+
+  // Traffic, a gap at light load, then every core from light to full load, and the window that follows
   task automatic step_phase(string name, output pred_step_rec_t r);
-    longint unsigned t0;
+    longint unsigned t0, t_traffic, t_quiet, t_end, base;
     real pre_sum[MaxDomains];
     real end_sum[MaxDomains];
-    void'($urandom(seed));
+    bit  stretch_before[MaxDomains];
     r.name = name;
     r.slots = 0;
     r.limited = 0;
     r.stretched = 0;
+    r.pre_limited = 0;
+    r.pre_stretched = 0;
     foreach (pre_sum[d]) begin
       pre_sum[d] = 0.0;
       end_sum[d] = 0.0;
+      stretch_before[d] = 1'b0;
       r.v_min[d] = 1.0e9;
       r.v_reg_lo[d] = 1.0e9;
       r.v_reg_hi[d] = -1.0e9;
       r.first_limit[d] = -1;
+      r.first_stretch[d] = -1;
+      r.last_stretch[d] = -1;
+      r.droops[d] = 0;
       r.worst_at[d] = 0;
     end
-    t0 = env.vif.cycle + 202;
-    foreach (env.core[c]) env.core[c].load_step(light, full, rise, t0);
-    progress($sformatf("%s: every core from %0d to %0d slots over %0d cycles from cycle %0d", name, light,
-                       full, rise, t0));
 
-    // Level before the step
-    repeat (200) begin
-      @(env.sampled);
-      foreach (pre_sum[d]) pre_sum[d] += env.pdn[d].v_out;
+    // Place the step at the same point of the strobe window in both runs
+    base = env.vif.cycle + 2 + quiet + background + max_gap;
+    base += (env.evt_window - base % env.evt_window) % env.evt_window;
+    t0 = base + start_phase;
+    t_traffic = t0 - background - max_gap;
+    t_quiet = t_traffic - quiet;
+    t_end = t0 + rise + window;
+    foreach (env.core[c]) begin
+      int unsigned d = c / KpcDefaultCfg.CoresPerDomain;
+      longint unsigned t_step = t0 + phase[d];
+      env.core[c].load_step(light, full, rise, t_step);
+      env.core[c].play(traffic[c], t_step - gap[d] - background);
     end
-    foreach (pre_sum[d]) r.v_pre[d] = pre_sum[d] / 200.0;
-    while (env.snap.cycle + 1 < t0) @(env.sampled);
+    progress($sformatf("%s: traffic from cycle %0d, every core from %0d to %0d slots over %0d cycles from cycle %0d plus the domain delay, %s",
+                       name, t_traffic, light, full, rise, t0, rail_text()));
 
-    // Window after the step
-    for (int k = 0; k < int'(window); k++) begin
+    // Sample every cycle from the quiet stretch to the end of the last domain window
+    while (env.snap.cycle + 1 < t_quiet) @(env.sampled);
+    while (env.snap.cycle + 1 < t_end) begin
       @(env.sampled);
       foreach (env.pdn[d]) begin
+        longint k = longint'(env.snap.cycle) - longint'(t0 + phase[d]);
         real v = env.pdn[d].v_out;
         real v_reg = env.vr[d].volts();
+        int unsigned first_core = d * KpcDefaultCfg.CoresPerDomain;
+        bit stretch_now = 1'b0;
+        for (int unsigned c = first_core; c < first_core + KpcDefaultCfg.CoresPerDomain; c++)
+          if (env.snap.core_out[c].stretch != 2'd0) stretch_now = 1'b1;
+
+        // Level before the traffic
+        if (env.snap.cycle < t_traffic) begin
+          pre_sum[d] += v;
+          continue;
+        end
+
+        // Traffic and gap, no limit expected
+        if (k < 0) begin
+          for (int unsigned c = first_core; c < first_core + KpcDefaultCfg.CoresPerDomain; c++) begin
+            if (env.snap.core_out[c].dispatch != 4'd15) r.pre_limited++;
+            if (env.snap.core_out[c].stretch != 2'd0) r.pre_stretched++;
+          end
+          stretch_before[d] = stretch_now;
+          continue;
+        end
+        if (k >= longint'(window)) continue;
+
+        // Window after the step of the domain
         if (v < r.v_min[d]) begin
           r.v_min[d] = v;
-          r.worst_at[d] = k;
+          r.worst_at[d] = int'(k);
         end
         if (v_reg < r.v_reg_lo[d]) r.v_reg_lo[d] = v_reg;
         if (v_reg > r.v_reg_hi[d]) r.v_reg_hi[d] = v_reg;
-        if (k >= int'(window) - 100) end_sum[d] += v;
-      end
-      foreach (env.core[c]) begin
-        int unsigned d = c / KpcDefaultCfg.CoresPerDomain;
-        r.slots += longint'(env.snap.slots[c]);
-        if (env.snap.core_out[c].dispatch != 4'd15) begin
-          r.limited++;
-          if (r.first_limit[d] < 0) r.first_limit[d] = k;
+        if (k >= longint'(window) - 100) end_sum[d] += v;
+        if (stretch_now) begin
+          if (!stretch_before[d]) r.droops[d]++;
+          if (r.first_stretch[d] < 0) r.first_stretch[d] = int'(k);
+          r.last_stretch[d] = int'(k);
         end
-        if (env.snap.core_out[c].stretch != 2'd0) r.stretched++;
+        stretch_before[d] = stretch_now;
+        for (int unsigned c = first_core; c < first_core + KpcDefaultCfg.CoresPerDomain; c++) begin
+          r.slots += longint'(env.snap.slots[c]);
+          if (env.snap.core_out[c].dispatch != 4'd15) begin
+            r.limited++;
+            if (r.first_limit[d] < 0) r.first_limit[d] = int'(k);
+          end
+          if (env.snap.core_out[c].stretch != 2'd0) r.stretched++;
+        end
       end
     end
     foreach (end_sum[d]) begin
+      r.v_pre[d] = pre_sum[d] / real'(quiet);
       r.v_end[d] = end_sum[d] / 100.0;
       r.v_settle[d] = settled_level(d, full);
     end
     r.free_at_end = pins_free();
-    progress($sformatf("%s: droop depth %0.2f mV below the settled level, total drop %0.2f mV from the level before the step, %0d slots, %0d limited and %0d stretched core-cycles",
-                       name, 1000.0 * worst_depth(r), 1000.0 * worst_total(r), r.slots, r.limited, r.stretched));
+    progress($sformatf("%s: droop depth %0.2f mV below the settled level, total drop %0.2f mV from the level before the step, %0d slots, %0d limited and %0d stretched core-cycles, %0d droops",
+                       name, 1000.0 * worst_depth(r), 1000.0 * worst_total(r), r.slots, r.limited, r.stretched,
+                       total_droops(r)));
   endtask
+
+  // Regulator codes and ratios over the domains
+  function string rail_text();
+    int lo_code = 1 << 30, hi_code = -1, lo_ratio = 1 << 30, hi_ratio = -1;
+    foreach (env.vr[d]) begin
+      if (env.vr[d].code_now < lo_code) lo_code = env.vr[d].code_now;
+      if (env.vr[d].code_now > hi_code) hi_code = env.vr[d].code_now;
+      if (env.cg[d].ratio_now < lo_ratio) lo_ratio = env.cg[d].ratio_now;
+      if (env.cg[d].ratio_now > hi_ratio) hi_ratio = env.cg[d].ratio_now;
+    end
+    return $sformatf("regulator codes %0d to %0d, ratios %0d to %0d", lo_code, hi_code, lo_ratio, hi_ratio);
+  endfunction
+
+  function int unsigned total_droops(pred_step_rec_t r);
+    int unsigned n = 0;
+    foreach (r.droops[d]) n += r.droops[d];
+    return n;
+  endfunction
+
+  // Depth of one domain below its settled level
+  function real domain_depth(pred_step_rec_t r, int unsigned d);
+    return r.v_settle[d] - r.v_min[d];
+  endfunction
 
   // Droop depth as measured for prediction: deepest fall below the settled level at the final load
   function real worst_depth(pred_step_rec_t r);
