@@ -378,8 +378,9 @@ stretch).
 | Dispatch pins against an independent cycle model of the predictor and the ramp limiter | exact in every cycle | 0 mismatches in 10 tests at seed 1 of the test list (seeds 2 and 3 also pass when run by hand), with the prediction limit beside peak throttles and guard caps, enables at boundaries, register writes in mid-episode, thresholds 0 and 1023, shift extremes and a reset in mid-episode | `make test-top` (`ind_pred_*`) |
 | Mask at an upward ratio lock | a step in the mask is not predicted, one after it is | over seeds 1 to 3 (seed 1 in the test list): 0 of 48 steps within 12 cycles of an upward lock predicted, 24 of 24 at the end of the mask and 37 of 37 after a downward lock | `make test-top` (`ind_pred_ratio`) |
 | Prediction event and level-cycle counters | as the telemetry rules state | about 200 reads per seed equal to the model, at the cycles where the window update switches from old to new values | `make test-top` (`ind_pred_count`) |
-| Droop depth of an all-core step from 3 to 15 slots over 16 cycles, current 4 cycles behind, below the level settled at full load | at most 70% of the depth with prediction off | 0.312 at 20 MHz (1.33 against 4.27 mV), 0.509 at 40 MHz (1.32 against 2.59 mV); with the static drop included 0.902 and 0.955 | `make test-top` (`pred_target_step_20`, `pred_target_step_40`) |
-| Slots lost to prediction in the 2,000 cycles after that step | at most 10% | 6.76% | `make test-top` (`pred_target_step_20`, `pred_target_step_40`) |
+| Droop depth of an all-core step from 3 to 15 slots over 16 cycles, current 4 cycles behind, below the level settled at full load | at most 70% of the depth with prediction off | seeds 1 to 4: 0.302 to 0.311 at 20 MHz (1.33 against 4.29 to 4.42 mV), 0.500 to 0.509 at 40 MHz (1.32 against 2.59 to 2.64 mV); with the static drop included 0.897 to 0.901 and 0.953 to 0.955 | `make test-top` (`pred_target_step_20`, `pred_target_step_40`, seeds 1 to 4) |
+| Slots lost to prediction in the 2,000 cycles after that step | at most 10% | 6.82% to 6.83% over seeds 1 to 4 at both resonances | `make test-top` (`pred_target_step_20`, `pred_target_step_40`, seeds 1 to 4) |
+| The same step with the level 1 entry of the detectors 1 mV below the level settled at full load, so that the droop path acts with and without prediction | depth at most 70%, lost slots at most 10% | seeds 1 to 4: at 20 MHz 0.609 to 0.632 (2.68 to 2.71 against 4.29 to 4.42 mV) and 3.76% to 3.82% lost; at 40 MHz 1.000 (2.64 against 2.64 mV), missed, and 3.72% to 3.86% lost; with the static drop included 0.942 to 0.947 and 1.000. The droop path cycles to the end of the window in both runs (see Known issues) | `make test-top` (`pred_target_step_droop_20`, `pred_target_step_droop_40`, seeds 1 and 2, known failures) |
 | Slots lost in steady traffic, every slot used with probability 1/2, 10^6 cycles | at most 1% | 0.0196%, 736 triggers per 10^6 cycles over 8 domains, measured on a unit bench of the predictor and the ramp limiter | `make test-unit` (`pred_traffic`) |
 | Release of a prediction, and of a droop in stretch, throttle and both, under constant full demand | level 0, stays there, no new trigger | prediction released to 15 after 622 cycles, one slot per ramp interval; droop releases after 195, 196 and 196 cycles with 0 prediction events | `make test-top` (`pred_target_release`) |
 | Load step under a peak throttle, and beside a stretch release of another core | predicted like any other | limit at the pins in the same cycle as on a free twin domain | `make test-top` (`pred_target_capped`, `pred_target_beside`) |
@@ -405,16 +406,39 @@ missed target or a weakness found by a test, a probe or reasoning.
   Added after release 1.0). The predictor has no cover points in the test
   plan's cover groups.
 - The droop depth target of prediction is met on the depth below the level
-  at which the rail settles at full load (0.312 and 0.509 of the depth with
-  prediction off). The total drop from the level before the step, which
-  includes the static drop of the plant (25.6 mV at full load), is 0.902 and
-  0.955 of that without prediction, because no predictor changes the static
-  drop.
-- In the step tests the droop path never acts, because the detectors are
-  calibrated so that full load alone is no droop, and seed 2 repeats seed 1
-  exactly, because the plant and the step are deterministic. The deepest
-  point with prediction is at its last ramp step (14 to 15), which every core
-  of a domain takes in the same cycle.
+  at which the rail settles at full load (0.302 to 0.311 and 0.500 to 0.509
+  of the depth with prediction off over seeds 1 to 4). The total drop from
+  the level before the step, which includes the static drop of the plant
+  (25.6 mV at full load), is 0.897 to 0.901 and 0.953 to 0.955 of that
+  without prediction, because no predictor changes the static drop.
+- In `pred_target_step_20` and `pred_target_step_40` the droop path never
+  acts, because the detectors are calibrated so that full load alone is no
+  droop. The seed draws the stimulus, which both runs replay: 256 cycles of
+  traffic in which each core uses 2 or 3 slots, or 3 or 4, at random in every
+  cycle, then 0 to 63 cycles at 3 slots, a delay of 0 to 15 cycles for each
+  domain's step and the start within the strobe window. Over seeds 1 to 4 the
+  depth without prediction moves from 4.29 to 4.42 mV (20 MHz) and from 2.59
+  to 2.64 mV (40 MHz), but the depth with prediction is 1.33 and 1.32 mV on
+  every seed and the loss 6.82% to 6.83%. The deepest point with prediction
+  is at its last ramp step (14 to 15), about 630 cycles after the step, which
+  every core of a domain takes in the same cycle and which does not depend on
+  the state before the step.
+- `pred_target_step_droop_20` and `pred_target_step_droop_40` fail on every
+  seed (seeds 1 to 4 run). With prediction the step falls only about 1.3 mV
+  below the full-load level, so the level 1 entry is placed 1 mV below it for
+  the droop path to act in both runs. The droop path then never comes to
+  rest. A release of stretch level 1 raises every core of the domain from 13
+  to 15 slots in one cycle, which rings the rail 2.6 to 2.7 mV below the
+  full-load level and enters level 1 again, 23 to 25 times per domain in the
+  2,000 cycles without prediction and 16 to 18 times with it. At 40 MHz this
+  ring is deeper than the step in both runs, so the depth ratio is 1.000 and
+  the depth target is missed. At 20 MHz both targets are met, but the checks
+  that the plant settles and that the pins are free at the end of the window
+  fail. At seed 1, margins of 0.5 to 2.0 mV gave the same cycling, and a
+  margin of 3.0 mV left the droop path idle with prediction in 7 of 8
+  domains at 20 MHz and in every domain at 40 MHz. The bubbles of the
+  detector model can move the count by one next to the edge of the code, so
+  a margin under one count (2.5 mV) also lets noise start a droop.
 - Steady traffic triggers prediction 736 times in 10^6 cycles over 8 domains
   at the reset settings, at a cost of 0.0196% of the slots.
 - A droop release in throttle and both actions raises the dispatch limit of
