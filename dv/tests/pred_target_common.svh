@@ -137,9 +137,9 @@ class pred_target_base extends kpc_test_base;
     foreach (phase[d]) phase[d] = $urandom_range(0, rise - 1);
     foreach (gap[d]) gap[d] = $urandom_range(0, max_gap);
 
-    // Each core uses 2 or 3 slots, or 3 or 4, at random in every cycle. The fast average then
-    // never exceeds the largest value nor the slow one falls below the smallest, so a core
-    // rises by at most 1 slot and a domain by at most 4, below the 5 of the reset threshold.
+    // Give each core 2 or 3 slots, or 3 or 4, at random in every cycle. Its fast average then
+    // stays at or below the larger value and its slow average at or above the smaller, so a
+    // domain rises by at most 4 slots and never reaches the 5 that the reset threshold needs.
     foreach (traffic[c]) begin
       int unsigned low = $urandom_range(light - 1, light);
       traffic[c].delete();
