@@ -35,8 +35,8 @@ that of the task's whole process tree, solvers included, counted by
 which the wall time on a shared machine overstates. The work directories and
 logs are placed in ``build/formal``.
 
-The second builds the four property testbenches and runs each on seeds 1, 2
-and 3 (``SEEDS``).
+The second builds the four property testbenches, with ``SIM_BUILD_JOBS``
+compiler jobs (4 by default), and runs each on seeds 1, 2 and 3 (``SEEDS``).
 
 Results
 -------

@@ -50,7 +50,7 @@ for script in dv/unit/*/run.sh; do
   dir=$unit_out/$unit
   oldest=$(find "$dir" -name '*.cov.dat' -printf '%T@ %p\n' 2> /dev/null | sort -n | head -n 1 | cut -d' ' -f2-)
   if [ -z "$oldest" ] || [ ! -f "$unit_out/$unit.result" ] ||
-    [ -n "$(find rtl dv/unit dv/scripts/unit_tb.sh dv/scripts/verilator_sim.f dv/scripts/verilator_cov.f \
+    [ -n "$(find rtl dv/unit dv/common dv/scripts/unit_tb.sh dv/scripts/verilator_sim.f dv/scripts/verilator_cov.f \
       dv/coverage/tb_off.vlt -newer "$oldest" -type f -print -quit)" ]; then
     stale_units+=("$unit")
   fi

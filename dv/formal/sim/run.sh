@@ -20,12 +20,12 @@ benches=(
 status=0
 for entry in "${benches[@]}"; do
   read -r bench files <<<"$entry"
-  sources=("$rtl/kpc_pkg.sv")
+  sources=("$rtl/kpc_pkg.sv" "$root/dv/common/kpc_bench_pkg.sv")
   for file in $files; do
     sources+=("$rtl/$file")
   done
   echo "sim: build $bench"
-  if ! verilator -f "$root/dv/scripts/verilator_sim.f" -j 4 \
+  if ! verilator -f "$root/dv/scripts/verilator_sim.f" -j "${SIM_BUILD_JOBS:-4}" \
     -Mdir "$out/$bench" -o V$bench --top-module "$bench" \
     "${sources[@]}" "$here/$bench.sv" >"$out/$bench.build.log" 2>&1; then
     tail -n 20 "$out/$bench.build.log"

@@ -2,6 +2,7 @@
 
 module tb_kpc_droop_pred_sva;
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 
   localparam int unsigned NumCore = 4;
   localparam int unsigned NumSegments = 40;
@@ -9,21 +10,7 @@ module tb_kpc_droop_pred_sva;
   localparam int unsigned HeldW = 16;
   localparam int unsigned ThrOutOfReach = 16 * 15 * NumCore;
 
-  localparam kpc_cfg_t Cfg = '{
-      NumCores: NumCore,
-      NumDomains: 1,
-      CoresPerDomain: NumCore,
-      NumParts: 1,
-      NumEvents: 16,
-      NumTaps: 63,
-      NumSensors: 1,
-      BootRatio: 20,
-      WindowCycles: 400,
-      PeriodWindows: 100,
-      BucketWindows: 1000,
-      DispatchReset: 15,
-      RingDepth: 64
-  };
+  localparam kpc_cfg_t Cfg = domain_cfg(NumCore);
 
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
@@ -156,6 +143,8 @@ module tb_kpc_droop_pred_sva;
   endfunction
 
   // Run segments, each from reset with its own hold time
+  bench_tally tally = new("prediction properties");
+
   initial begin
     for (int unsigned seg = 0; seg < NumSegments; seg++) begin
       rst_n <= 1'b0;
@@ -192,15 +181,13 @@ module tb_kpc_droop_pred_sva;
       end
     end
 
-    if (rises < 1000 || drops < 1000 || on_time < 200 || out_of_reach < 2000) begin
-      $display(
-          "too little activity: rises %0d, drops %0d, releases on time %0d, cycles out of reach %0d",
-          rises, drops, on_time, out_of_reach);
-      $display("TEST FAILED");
-      $fatal(1);
-    end
-    $display("TEST PASSED");
-    $finish;
+    // Fail a run that exercised too little
+    tally.require(rises >= 1000, $sformatf("too little activity: %0d rises", rises));
+    tally.require(drops >= 1000, $sformatf("too little activity: %0d drops", drops));
+    tally.require(on_time >= 200, $sformatf("too little activity: %0d releases on time", on_time));
+    tally.require(out_of_reach >= 2000, $sformatf(
+                  "too little activity: %0d cycles out of reach", out_of_reach));
+    tally.finish();
   end
 
 endmodule

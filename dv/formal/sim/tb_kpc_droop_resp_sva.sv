@@ -2,26 +2,13 @@
 
 module tb_kpc_droop_resp_sva;
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 
   localparam int unsigned NumCore = 4;
   localparam int unsigned NumSegments = 40;
   localparam int unsigned SegmentCycles = 5000;
 
-  localparam kpc_cfg_t Cfg = '{
-      NumCores: NumCore,
-      NumDomains: 1,
-      CoresPerDomain: NumCore,
-      NumParts: 1,
-      NumEvents: 16,
-      NumTaps: 63,
-      NumSensors: 1,
-      BootRatio: 20,
-      WindowCycles: 400,
-      PeriodWindows: 100,
-      BucketWindows: 1000,
-      DispatchReset: 15,
-      RingDepth: 64
-  };
+  localparam kpc_cfg_t Cfg = domain_cfg(NumCore);
 
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
@@ -221,6 +208,8 @@ module tb_kpc_droop_resp_sva;
   end
 
   // Run segments, each from reset with its own hold time and ceiling
+  bench_tally tally = new("paced release properties");
+
   initial begin
     for (int unsigned seg = 0; seg < NumSegments; seg++) begin
       rst_n <= 1'b0;
@@ -256,13 +245,10 @@ module tb_kpc_droop_resp_sva;
       end
     end
 
-    if (drops < 1000 || carried < 100) begin
-      $display("too little activity: drops %0d, carried cycles %0d", drops, carried);
-      $display("TEST FAILED");
-      $fatal(1);
-    end
-    $display("TEST PASSED");
-    $finish;
+    // Fail a run that exercised too little
+    tally.require(drops >= 1000, $sformatf("too little activity: %0d drops", drops));
+    tally.require(carried >= 100, $sformatf("too little activity: %0d carried cycles", carried));
+    tally.finish();
   end
 
 endmodule

@@ -2,6 +2,7 @@
 
 package droop_pred_tb_pkg;
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 
   localparam int NC = KpcDefaultCfg.NumCores;
   localparam int ND = KpcDefaultCfg.NumDomains;
@@ -278,7 +279,6 @@ package droop_pred_tb_pkg;
     // Return the number of rules never exercised
     function int holes();
       longint unsigned counts[$];
-      int n;
       counts = '{
           n_rise_from_zero,
           n_rise_from_level,
@@ -308,9 +308,7 @@ package droop_pred_tb_pkg;
           n_negative_rise,
           n_shift_change_held
       };
-      n = 0;
-      foreach (counts[i]) if (counts[i] == 0) n++;
-      return n;
+      return zero_counts(counts);
     endfunction
   endclass
 

@@ -5,9 +5,9 @@
 module tb_droop_pred;
   import kpc_pkg::*;
   import droop_pred_tb_pkg::*;
+  import kpc_bench_pkg::*;
 
   localparam int DefaultEpisodes = 16;
-  localparam int MaxErrors = 20;
   localparam int WarmCycles = 600;
 
   logic                clk;
@@ -41,22 +41,20 @@ module tb_droop_pred;
   initial clk = 1'b0;
   always #1.25 clk = ~clk;
 
-  pred_inputs      in;
-  pred_model       model;
-  traffic_gen      gen;
-  episode          ep;
-  pred_setting     ps;
-  glob_regs_t      glob_noise;
-  dom_regs_t       dom_noise     [ND];
-  dom_state_t      state_noise   [ND];
-  int              errors;
-  int              checks;
-  longint unsigned cycle_count;
-  bit              rst_release;
-  int              episodes;
-  int              resets;
-  int              resets_held;
-  int              episode_index;
+  pred_inputs  in;
+  pred_model   model;
+  traffic_gen  gen;
+  episode      ep;
+  pred_setting ps;
+  glob_regs_t  glob_noise;
+  dom_regs_t   dom_noise     [ND];
+  dom_state_t  state_noise   [ND];
+  bench_tally  tally;
+  bit          rst_release;
+  int          episodes;
+  int          resets;
+  int          resets_held;
+  int          episode_index;
 
   // Fill the fields the unit must not read with random bits
   function automatic void new_noise();
@@ -96,51 +94,45 @@ module tb_droop_pred;
     end
   endfunction
 
-  function automatic void fail(string what);
-    errors++;
-    if (errors <= MaxErrors) $display("ERROR cycle %0d: %s", cycle_count, what);
-  endfunction
-
-  function automatic void expect_value(string what, int seen, int expected);
-    checks++;
-    if (seen != expected) fail($sformatf("%s is %0d, expected %0d", what, seen, expected));
-  endfunction
-
   // Compare every output and the specified state with the model
   function automatic void compare();
     int rise;
     for (int d = 0; d < ND; d++) begin
-      checks += 4;
+      tally.checks += 4;
       if (int'(pred_level[d]) != model.level[d])
-        fail($sformatf("domain %0d level %0d, expected %0d", d, pred_level[d], model.level[d]));
+        tally.fail($sformatf("domain %0d level %0d, expected %0d", d, pred_level[d], model.level[d]
+                   ));
       if (pred_evt[d] !== model.event_pulse[d])
-        fail($sformatf("domain %0d event %0b, expected %0b", d, pred_evt[d], model.event_pulse[d]));
+        tally.fail($sformatf(
+                   "domain %0d event %0b, expected %0b", d, pred_evt[d], model.event_pulse[d]));
       if (int'(pred_lim[d]) != model.pred_lim(d, in))
-        fail($sformatf("domain %0d limit %0d, expected %0d", d, pred_lim[d], model.pred_lim(d, in)
-             ));
+        tally.fail($sformatf(
+                   "domain %0d limit %0d, expected %0d", d, pred_lim[d], model.pred_lim(d, in)));
       rise = int'($signed(dut.dom_rise_q[d]));
       if (rise != model.rise_q[d])
-        fail($sformatf("domain %0d rise %0d, expected %0d", d, rise, model.rise_q[d]));
+        tally.fail($sformatf("domain %0d rise %0d, expected %0d", d, rise, model.rise_q[d]));
     end
     for (int c = 0; c < NC; c++) begin
-      checks += 4;
+      tally.checks += 4;
       rise = int'($signed(dut.rise[c]));
       if (rise != model.core_rise(c, in))
-        fail($sformatf("core %0d rise %0d, expected %0d", c, rise, model.core_rise(c, in)));
+        tally.fail($sformatf("core %0d rise %0d, expected %0d", c, rise, model.core_rise(c, in)));
       if (int'(dut.fast_q[c]) != model.f[c])
-        fail($sformatf("core %0d F %0d, expected %0d", c, dut.fast_q[c], model.f[c]));
+        tally.fail($sformatf("core %0d F %0d, expected %0d", c, dut.fast_q[c], model.f[c]));
       if (int'(dut.slow_q[c]) != model.s[c])
-        fail($sformatf("core %0d S %0d, expected %0d", c, dut.slow_q[c], model.s[c]));
+        tally.fail($sformatf("core %0d S %0d, expected %0d", c, dut.slow_q[c], model.s[c]));
       if (int'(dut.mask_q[c]) != model.m[c])
-        fail($sformatf("core %0d mask count %0d, expected %0d", c, dut.mask_q[c], model.m[c]));
+        tally.fail($sformatf("core %0d mask count %0d, expected %0d", c, dut.mask_q[c], model.m[c]
+                   ));
     end
   endfunction
 
   function automatic void check_reset_values();
-    checks++;
-    if (pred_level !== '0 || pred_evt !== '0) fail("level or event not 0 during reset");
+    tally.checks++;
+    if (pred_level !== '0 || pred_evt !== '0) tally.fail("level or event not 0 during reset");
     for (int d = 0; d < ND; d++) begin
-      if (pred_lim[d] !== DispFull) fail($sformatf("domain %0d limit not 15 during reset", d));
+      if (pred_lim[d] !== DispFull)
+        tally.fail($sformatf("domain %0d limit not 15 during reset", d));
     end
   endfunction
 
@@ -158,7 +150,7 @@ module tb_droop_pred;
     #0.1;
     if (!rst_ni) model.reset();
     else model.step(in);
-    cycle_count++;
+    tally.cycles++;
     if (!rst_ni) check_reset_values();
     else compare();
   end
@@ -211,33 +203,34 @@ module tb_droop_pred;
     settle(d, 4, 15);
     in.en = 1'b1;
     repeat (4) cycle();
-    expect_value("level before the step", pred_level[d], 0);
+    tally.expect_value("level before the step", pred_level[d], 0);
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     for (int edge_index = 0; edge_index < 3; edge_index++) begin
       cycle();
-      expect_value($sformatf("level after edge %0d of the step", edge_index), pred_level[d], 0);
+      tally.expect_value($sformatf("level after edge %0d of the step", edge_index), pred_level[d],
+                         0);
     end
     cycle();
-    expect_value("level after edge 3 of the step", pred_level[d], 2);
-    expect_value("event after edge 3 of the step", pred_evt[d], 1);
-    expect_value("limit at level 2", pred_lim[d], 10);
-    expect_value("other domain", pred_level[1], 0);
+    tally.expect_value("level after edge 3 of the step", pred_level[d], 2);
+    tally.expect_value("event after edge 3 of the step", pred_evt[d], 1);
+    tally.expect_value("limit at level 2", pred_lim[d], 10);
+    tally.expect_value("other domain", pred_level[1], 0);
     cycle();
-    expect_value("event one cycle later", pred_evt[d], 0);
+    tally.expect_value("event one cycle later", pred_evt[d], 0);
 
     // Release one level per hold time after the last cycle over the threshold
     in.hold[d] = 5;
     while (16 * model.rise_q[d] > in.thr[d]) cycle();
     for (int i = 0; i < 5; i++) begin
-      expect_value($sformatf("level %0d cycles after the last over", i), pred_level[d], 2);
+      tally.expect_value($sformatf("level %0d cycles after the last over", i), pred_level[d], 2);
       cycle();
     end
     for (int i = 0; i < 5; i++) begin
-      expect_value($sformatf("level %0d cycles after the first step", i), pred_level[d], 1);
+      tally.expect_value($sformatf("level %0d cycles after the first step", i), pred_level[d], 1);
       cycle();
     end
-    expect_value("level after two hold times", pred_level[d], 0);
-    expect_value("limit at level 0", pred_lim[d], 15);
+    tally.expect_value("level after two hold times", pred_level[d], 0);
+    tally.expect_value("limit at level 0", pred_lim[d], 15);
   endtask
 
   // A release at the old limit is masked, one below it is not
@@ -250,7 +243,7 @@ module tb_droop_pred;
     in.thr[d] = 20;
     in.mask_len = 40;
     settle(d, 8, 8);
-    expect_value("level at a steady limit", pred_level[d], 0);
+    tally.expect_value("level at a steady limit", pred_level[d], 0);
 
     // Limit rise with every core at its old limit
     for (int k = 0; k < CPD; k++) in.dispatch[d*CPD+k] = 15;
@@ -258,7 +251,7 @@ module tb_droop_pred;
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (60) begin
       cycle();
-      expect_value("level after a masked release", pred_level[d], 0);
+      tally.expect_value("level after a masked release", pred_level[d], 0);
     end
 
     // Limit rise with the cores one slot below their old limit
@@ -267,7 +260,7 @@ module tb_droop_pred;
     cycle();
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (4) cycle();
-    expect_value("level after a release below the old limit", pred_level[d], 2);
+    tally.expect_value("level after a release below the old limit", pred_level[d], 2);
 
     // Masking off
     in.hold[d] = 1;
@@ -277,7 +270,7 @@ module tb_droop_pred;
     cycle();
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (4) cycle();
-    expect_value("level after a release with M 0", pred_level[d], 2);
+    tally.expect_value("level after a release with M 0", pred_level[d], 2);
 
     // Stretch fall and ratio lock mask a step of the same cycle
     in.mask_len = 40;
@@ -288,7 +281,7 @@ module tb_droop_pred;
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (60) begin
       cycle();
-      expect_value("level after a stretch fall", pred_level[d], 0);
+      tally.expect_value("level after a stretch fall", pred_level[d], 0);
     end
     settle(d, 6, 15);
     in.ratio[d] = 24;
@@ -296,7 +289,7 @@ module tb_droop_pred;
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (60) begin
       cycle();
-      expect_value("level after a ratio lock", pred_level[d], 0);
+      tally.expect_value("level after a ratio lock", pred_level[d], 0);
     end
   endtask
 
@@ -313,45 +306,45 @@ module tb_droop_pred;
     settle(d, 3, 15);
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (4) cycle();
-    expect_value("level at entry 1", pred_level[d], 1);
+    tally.expect_value("level at entry 1", pred_level[d], 1);
     in.entry[d] = 3;
     cycle();
-    expect_value("level after entry 3 while over", pred_level[d], 3);
+    tally.expect_value("level after entry 3 while over", pred_level[d], 3);
     in.entry[d] = 1;
     cycle();
-    expect_value("level with entry below it", pred_level[d], 3);
+    tally.expect_value("level with entry below it", pred_level[d], 3);
     in.entry[d] = 0;
     for (int lvl = 3; lvl >= 1; lvl--) begin
       repeat (3) begin
-        expect_value("level releasing after entry 0", pred_level[d], lvl);
+        tally.expect_value("level releasing after entry 0", pred_level[d], lvl);
         cycle();
       end
     end
-    expect_value("level released after entry 0", pred_level[d], 0);
+    tally.expect_value("level released after entry 0", pred_level[d], 0);
     in.entry[d] = 2;
     in.hold[d]  = 0;
     settle(d, 3, 15);
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (4) cycle();
-    expect_value("level at entry 2", pred_level[d], 2);
+    tally.expect_value("level at entry 2", pred_level[d], 2);
     in.en = 1'b0;
     cycle();
-    expect_value("level one cycle after disable, hold 0", pred_level[d], 1);
+    tally.expect_value("level one cycle after disable, hold 0", pred_level[d], 1);
     cycle();
-    expect_value("level two cycles after disable, hold 0", pred_level[d], 0);
+    tally.expect_value("level two cycles after disable, hold 0", pred_level[d], 0);
   endtask
 
   // Check that every core of a domain rests with the given accumulators and a rise of 0, and that
   // the domain stays at level 0 with a domain rise of 0
   task automatic expect_rest(int d, int fast_acc, int slow_acc, string what);
     for (int k = 0; k < CPD; k++) begin
-      expect_value($sformatf("%s, core %0d F", what, k), dut.fast_q[d*CPD+k], fast_acc);
-      expect_value($sformatf("%s, core %0d S", what, k), dut.slow_q[d*CPD+k], slow_acc);
-      expect_value($sformatf("%s, core %0d rise", what, k), $signed(dut.rise[d*CPD+k]), 0);
+      tally.expect_value($sformatf("%s, core %0d F", what, k), dut.fast_q[d*CPD+k], fast_acc);
+      tally.expect_value($sformatf("%s, core %0d S", what, k), dut.slow_q[d*CPD+k], slow_acc);
+      tally.expect_value($sformatf("%s, core %0d rise", what, k), $signed(dut.rise[d*CPD+k]), 0);
     end
     repeat (200) begin
-      expect_value($sformatf("%s, domain rise", what), $signed(dut.dom_rise_q[d]), 0);
-      expect_value($sformatf("%s, level", what), pred_level[d], 0);
+      tally.expect_value($sformatf("%s, domain rise", what), $signed(dut.dom_rise_q[d]), 0);
+      tally.expect_value($sformatf("%s, level", what), pred_level[d], 0);
       cycle();
     end
   endtask
@@ -361,10 +354,10 @@ module tb_droop_pred;
     in.fast_shift = fast_shift;
     in.slow_shift = slow_shift;
     settle(d, 12, 15);
-    expect_value("level at rest from below, threshold 0", pred_level[d], 0);
+    tally.expect_value("level at rest from below, threshold 0", pred_level[d], 0);
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (8) cycle();
-    expect_value("level after a step from 12 slots", pred_level[d], 2);
+    tally.expect_value("level after a step from 12 slots", pred_level[d], 2);
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 5;
     repeat (WarmCycles) cycle();
 
@@ -393,10 +386,10 @@ module tb_droop_pred;
     settle(d, 3, 15);
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 15;
     repeat (4) cycle();
-    expect_value("level after a burst from 3 slots", pred_level[d], 2);
+    tally.expect_value("level after a burst from 3 slots", pred_level[d], 2);
     for (int k = 0; k < CPD; k++) in.slots[d*CPD+k] = 5;
     repeat (12) cycle();
-    expect_value("level while S is below 5 slots", pred_level[d], 2);
+    tally.expect_value("level while S is below 5 slots", pred_level[d], 2);
     repeat (WarmCycles) cycle();
     expect_rest(d, (6 << 2) - 1, 5 << 5, "F from above and S from below");
   endtask
@@ -460,10 +453,7 @@ module tb_droop_pred;
       end
       cycle();
     end
-    if (index % 4 == 0)
-      $display(
-          "episode %0d: %0d cycles, %0d checks, %0d errors", index, cycle_count, checks, errors
-      );
+    if (index % 4 == 0) tally.progress(index);
   endtask
 
   initial begin
@@ -472,11 +462,9 @@ module tb_droop_pred;
     gen = new();
     ep = new();
     ps = new();
-    errors = 0;
+    tally = new("droop prediction");
     resets = 0;
     resets_held = 0;
-    checks = 0;
-    cycle_count = 0;
     rst_release = 1'b0;
     in.defaults();
     new_noise();
@@ -492,29 +480,17 @@ module tb_droop_pred;
     directed_rest();
     block_reset(2);
 
-    if (!$value$plusargs("episodes=%d", episodes)) episodes = DefaultEpisodes;
-    $display("random: %0d episodes", episodes);
+    episodes = random_episodes(DefaultEpisodes);
     for (episode_index = 0; episode_index < episodes; episode_index++) begin
       random_episode(episode_index);
     end
 
     model.report();
-    $display("%0d cycles, %0d checks, %0d errors", cycle_count, checks, errors);
-    if (model.holes() != 0) begin
-      $display("ERROR: %0d rules never exercised", model.holes());
-      errors++;
-    end
+    tally.summary();
+    tally.require(model.holes() == 0, $sformatf("%0d rules never exercised", model.holes()));
     $display("%0d block resets under traffic, %0d with a level held", resets, resets_held);
-    if (resets_held == 0) begin
-      $display("ERROR: no reset with a level held");
-      errors++;
-    end
-    if (errors != 0) begin
-      $display("TEST FAILED");
-      $fatal(1, "droop prediction: %0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    tally.require(resets_held != 0, "no reset with a level held");
+    tally.finish();
   end
 
 endmodule

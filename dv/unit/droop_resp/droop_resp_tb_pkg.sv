@@ -2,6 +2,7 @@
 
 package droop_resp_tb_pkg;
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 
   localparam int NC = KpcDefaultCfg.NumCores;
   localparam int ND = KpcDefaultCfg.NumDomains;
@@ -192,20 +193,21 @@ package droop_resp_tb_pkg;
 
     // Return the number of rules never exercised
     function int holes();
-      int n;
-      n = 0;
-      if (n_jump == 0) n++;
-      if (n_step_hold0 == 0) n++;
-      if (n_rise_at_expiry == 0) n++;
-      if (n_equal_at_expiry == 0) n++;
-      if (n_deep_at_expiry == 0) n++;
-      if (n_prop_wins == 0) n++;
-      if (n_carry_load == 0) n++;
-      if (n_change_at_rise == 0) n++;
-      if (n_change_at_zero == 0) n++;
-      if (n_busy_larger == 0) n++;
-      if (n_leave_sat == 0) n++;
-      return n;
+      longint unsigned counts[$];
+      counts = '{
+          n_jump,
+          n_step_hold0,
+          n_rise_at_expiry,
+          n_equal_at_expiry,
+          n_deep_at_expiry,
+          n_prop_wins,
+          n_carry_load,
+          n_change_at_rise,
+          n_change_at_zero,
+          n_busy_larger,
+          n_leave_sat
+      };
+      return zero_counts(counts);
     endfunction
   endclass
 

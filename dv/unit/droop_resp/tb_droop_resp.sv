@@ -5,9 +5,9 @@
 module tb_droop_resp;
   import kpc_pkg::*;
   import droop_resp_tb_pkg::*;
+  import kpc_bench_pkg::*;
 
   localparam int DefaultEpisodes = 24;
-  localparam int MaxErrors = 20;
 
   logic                clk;
   logic                rst_ni;
@@ -42,19 +42,17 @@ module tb_droop_resp;
   initial clk = 1'b0;
   always #1.25 clk = ~clk;
 
-  resp_inputs      in;
-  resp_model       model;
-  req_gen          gen;
-  episode          ep;
-  dom_setting      ds;
-  int              errors;
-  int              checks;
-  longint unsigned cycle_count;
-  int              prev_stretch[NC];
-  bit              prev_valid;
-  bit              rst_release;
-  int              episodes;
-  int              resets;
+  resp_inputs in;
+  resp_model  model;
+  req_gen     gen;
+  episode     ep;
+  dom_setting ds;
+  bench_tally tally;
+  int         prev_stretch[NC];
+  bit         prev_valid;
+  bit         rst_release;
+  int         episodes;
+  int         resets;
 
   // Drive the unit ports from the input record
   function automatic void apply();
@@ -77,65 +75,64 @@ module tb_droop_resp;
     for (int c = 0; c < NC; c++) req[c] = level_t'(in.req[c]);
   endfunction
 
-  function automatic void fail(string what);
-    errors++;
-    if (errors <= MaxErrors) $display("ERROR cycle %0d: %s", cycle_count, what);
-  endfunction
-
   // Compare every output with the model
   function automatic void compare();
     for (int d = 0; d < ND; d++) begin
       for (int l = 0; l < 3; l++) begin
-        checks += 2;
+        tally.checks += 2;
         if (int'(thr[d].enter[l]) != model.enter[d][l])
-          fail($sformatf(
-               "domain %0d enter[%0d] %0d, expected %0d", d, l, thr[d].enter[l], model.enter[d][l]
-               ));
+          tally.fail(
+              $sformatf(
+              "domain %0d enter[%0d] %0d, expected %0d", d, l, thr[d].enter[l], model.enter[d][l]));
         if (int'(thr[d].leave[l]) != model.leave[d][l])
-          fail($sformatf(
-               "domain %0d leave[%0d] %0d, expected %0d", d, l, thr[d].leave[l], model.leave[d][l]
-               ));
+          tally.fail(
+              $sformatf(
+              "domain %0d leave[%0d] %0d, expected %0d", d, l, thr[d].leave[l], model.leave[d][l]));
       end
-      checks++;
+      tally.checks++;
       if (dom_stretch[d] !== model.dom_stretch(d))
-        fail($sformatf(
-             "domain %0d stretch flag %0b, expected %0b", d, dom_stretch[d], model.dom_stretch(d)));
+        tally.fail(
+            $sformatf(
+            "domain %0d stretch flag %0b, expected %0b", d, dom_stretch[d], model.dom_stretch(d)));
     end
     for (int c = 0; c < NC; c++) begin
-      checks += 3;
+      tally.checks += 3;
       if (int'(stretch[c]) != model.stretch[c])
-        fail($sformatf("core %0d stretch %0d, expected %0d", c, stretch[c], model.stretch[c]));
+        tally.fail($sformatf("core %0d stretch %0d, expected %0d", c, stretch[c], model.stretch[c]
+                   ));
       if (int'(droop_lim[c]) != model.droop_lim(c, in))
-        fail($sformatf(
-             "core %0d droop limit %0d, expected %0d", c, droop_lim[c], model.droop_lim(c, in)));
+        tally.fail($sformatf(
+                   "core %0d droop limit %0d, expected %0d", c, droop_lim[c], model.droop_lim(c, in)
+                   ));
       if (droop_evt[c] !== model.event_pulse[c])
-        fail($sformatf(
-             "core %0d droop event %0b, expected %0b", c, droop_evt[c], model.event_pulse[c]));
+        tally.fail($sformatf(
+                   "core %0d droop event %0b, expected %0b", c, droop_evt[c], model.event_pulse[c]
+                   ));
     end
   endfunction
 
   // Check the response bound and the release rule without the model
   function automatic void check_bounds();
     for (int c = 0; c < NC; c++) begin
-      checks++;
+      tally.checks++;
       if (in.action != 1 && int'(stretch[c]) < in.req[c])
-        fail($sformatf(
-             "core %0d stretch %0d below its request %0d one edge later", c, stretch[c], in.req[c]
-             ));
+        tally.fail(
+            $sformatf(
+            "core %0d stretch %0d below its request %0d one edge later", c, stretch[c], in.req[c]));
       if (prev_valid && in.action != 1 && prev_stretch[c] > int'(stretch[c]) + 1)
-        fail($sformatf("core %0d stretch released from %0d to %0d", c, prev_stretch[c], stretch[c]
-             ));
+        tally.fail($sformatf(
+                   "core %0d stretch released from %0d to %0d", c, prev_stretch[c], stretch[c]));
       prev_stretch[c] = int'(stretch[c]);
     end
     prev_valid = 1'b1;
   endfunction
 
   function automatic void check_reset_values();
-    checks++;
+    tally.checks++;
     if (stretch !== '0 || droop_evt !== '0 || dom_stretch !== '0 || thr !== '0)
-      fail("outputs not at their reset values during reset");
+      tally.fail("outputs not at their reset values during reset");
     for (int c = 0; c < NC; c++) begin
-      if (droop_lim[c] !== DispFull) fail($sformatf("core %0d droop limit in reset", c));
+      if (droop_lim[c] !== DispFull) tally.fail($sformatf("core %0d droop limit in reset", c));
     end
   endfunction
 
@@ -151,7 +148,7 @@ module tb_droop_resp;
     if (!rst_ni) model.reset();
     else model.step(in);
     #0.1;
-    cycle_count++;
+    tally.cycles++;
     if (!rst_ni) begin
       check_reset_values();
       prev_valid = 1'b0;
@@ -191,11 +188,6 @@ module tb_droop_resp;
     for (int c = 0; c < NC; c++) in.req[c] = 0;
   endfunction
 
-  function automatic void expect_value(string what, int seen, int expected);
-    checks++;
-    if (seen != expected) fail($sformatf("%s is %0d, expected %0d", what, seen, expected));
-  endfunction
-
   // Release paces one level per hold time
   task automatic directed_release();
     int hold;
@@ -205,17 +197,17 @@ module tb_droop_resp;
     repeat (3) cycle();
     in.req[0] = 3;
     cycle();
-    expect_value("core 0 stretch after the request", stretch[0], 3);
-    expect_value("core 0 droop event", droop_evt[0], 1);
+    tally.expect_value("core 0 stretch after the request", stretch[0], 3);
+    tally.expect_value("core 0 droop event", droop_evt[0], 1);
     in.req[0] = 0;
     for (int lvl = 3; lvl >= 1; lvl--) begin
       for (int i = 0; i < hold; i++) begin
-        expect_value($sformatf("core 0 stretch during hold %0d of level %0d", i, lvl), stretch[0],
-                     lvl);
+        tally.expect_value($sformatf("core 0 stretch during hold %0d of level %0d", i, lvl),
+                           stretch[0], lvl);
         cycle();
       end
     end
-    expect_value("core 0 stretch after release", stretch[0], 0);
+    tally.expect_value("core 0 stretch after release", stretch[0], 0);
   endtask
 
   // Propagation is capped by the ceiling and off at 0
@@ -225,17 +217,17 @@ module tb_droop_resp;
     in.prop_ceil[1] = 2;
     in.req[5] = 3;
     cycle();
-    expect_value("core 5 stretch", stretch[5], 3);
-    expect_value("core 4 propagated stretch", stretch[4], 2);
-    expect_value("core 7 propagated stretch", stretch[7], 2);
-    expect_value("core 3 outside the domain", stretch[3], 0);
-    expect_value("domain 1 stretch flag", dom_stretch[1], 1);
+    tally.expect_value("core 5 stretch", stretch[5], 3);
+    tally.expect_value("core 4 propagated stretch", stretch[4], 2);
+    tally.expect_value("core 7 propagated stretch", stretch[7], 2);
+    tally.expect_value("core 3 outside the domain", stretch[3], 0);
+    tally.expect_value("domain 1 stretch flag", dom_stretch[1], 1);
     in.req[5] = 0;
     in.prop_ceil[1] = 0;
     repeat (40) cycle();
     in.req[5] = 3;
     cycle();
-    expect_value("core 4 with propagation off", stretch[4], 0);
+    tally.expect_value("core 4 with propagation off", stretch[4], 0);
     in.req[5] = 0;
     repeat (40) cycle();
   endtask
@@ -247,18 +239,18 @@ module tb_droop_resp;
     in.action = 1;
     in.req[8] = 2;
     repeat (3) cycle();
-    expect_value("core 8 stretch in throttle mode", stretch[8], 0);
-    expect_value("core 8 droop limit in throttle mode", droop_lim[8], in.droop_disp[2]);
+    tally.expect_value("core 8 stretch in throttle mode", stretch[8], 0);
+    tally.expect_value("core 8 droop limit in throttle mode", droop_lim[8], in.droop_disp[2]);
     in.action = 0;
     cycle();
-    expect_value("core 8 droop limit in the change cycle", droop_lim[8], in.droop_disp[2]);
-    expect_value("core 8 stretch after the change", stretch[8], 2);
+    tally.expect_value("core 8 droop limit in the change cycle", droop_lim[8], in.droop_disp[2]);
+    tally.expect_value("core 8 stretch after the change", stretch[8], 2);
     cycle();
-    expect_value("core 8 droop limit kept by the union", droop_lim[8], in.droop_disp[2]);
+    tally.expect_value("core 8 droop limit kept by the union", droop_lim[8], in.droop_disp[2]);
     in.req[8] = 0;
     repeat (12) cycle();
-    expect_value("core 8 level released", stretch[8], 0);
-    expect_value("core 8 droop limit after release", droop_lim[8], 15);
+    tally.expect_value("core 8 level released", stretch[8], 0);
+    tally.expect_value("core 8 droop limit after release", droop_lim[8], 15);
   endtask
 
   // Random episodes
@@ -304,10 +296,7 @@ module tb_droop_resp;
       end
       cycle();
     end
-    if (index % 4 == 0)
-      $display(
-          "episode %0d: %0d cycles, %0d checks, %0d errors", index, cycle_count, checks, errors
-      );
+    if (index % 4 == 0) tally.progress(index);
   endtask
 
   initial begin
@@ -316,10 +305,8 @@ module tb_droop_resp;
     gen = new();
     ep = new();
     ds = new();
-    errors = 0;
+    tally = new("droop response");
     resets = 0;
-    checks = 0;
-    cycle_count = 0;
     prev_valid = 1'b0;
     rst_release = 1'b0;
     quiet_inputs();
@@ -339,27 +326,15 @@ module tb_droop_resp;
     directed_propagation();
     directed_action_change();
 
-    if (!$value$plusargs("episodes=%d", episodes)) episodes = DefaultEpisodes;
-    $display("random: %0d episodes", episodes);
+    episodes = random_episodes(DefaultEpisodes);
     for (int e = 0; e < episodes; e++) random_episode(e);
 
     model.report();
-    $display("%0d cycles, %0d checks, %0d errors", cycle_count, checks, errors);
-    if (model.holes() != 0) begin
-      $display("ERROR: %0d rules never exercised", model.holes());
-      errors++;
-    end
+    tally.summary();
+    tally.require(model.holes() == 0, $sformatf("%0d rules never exercised", model.holes()));
     $display("%0d block resets under traffic", resets);
-    if (resets == 0) begin
-      $display("ERROR: no reset under traffic");
-      errors++;
-    end
-    if (errors != 0) begin
-      $display("TEST FAILED");
-      $fatal(1, "droop response: %0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    tally.require(resets != 0, "no reset under traffic");
+    tally.finish();
   end
 
 endmodule

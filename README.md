@@ -81,6 +81,7 @@ findings and their tests are in `doc/design_review.rst`, the formal proofs in
 | `dv/ref/` | Transaction-level reference model (allocation, PI, sequencer targets) and the power-path probe |
 | `dv/tests/` | Top-level tests, the test list `top_tests.txt` and the known-failure list |
 | `dv/unit/` | Unit testbenches of the droop path, droop response, droop predictor (with a steady-traffic bench of the predictor and ramp limiter), estimator, allocator, sequencer, PI, current limits and thermal units |
+| `dv/common/` | Testbench package of the droop response and prediction testbenches: one-domain configuration, episode count, check and error tally with the verdict |
 | `dv/formal/` | SymbiYosys harnesses and the SVA property testbenches |
 | `dv/coverage/` | Coverage exclusions, one reason per line |
 | `dv/mutants/` | Mutant table, its draw script, runner and equivalence scripts |
