@@ -161,7 +161,9 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        steady core has a rise of exactly 0 (Droop prediction, Averages).
      - ``dv/unit/droop_pred`` (directed rest case: both accumulators reach
        the input from above, rise 0, a domain at threshold 0 releases),
-       ``ind_pred_thr`` (threshold 0), ``pred_target_release``
+       ``ind_pred_thr`` (threshold 0), ``pred_target_release``, and the
+       settle checks of the prediction rules proof (Formal verification,
+       Droop prediction)
    * - DR-15
      - High
      - Steady traffic with per-cycle activity uniform in 0 to 15 crossed a

@@ -3,8 +3,8 @@ Formal verification
 
 Four properties of the controller are checked with SymbiYosys at reduced
 sizes: the order of the voltage and clock handshakes in ``kpc_dvfs_seq``, the
-paced release of the droop levels in ``kpc_droop_resp``, the rise and paced
-release of the prediction level in ``kpc_droop_pred``, and the conservation
+paced release of the droop levels in ``kpc_droop_resp``, the averages, release
+masks and prediction level of ``kpc_droop_pred``, and the conservation
 of budget and the guarantees in ``kpc_alloc``. All four are proved for every
 depth, the last as four proofs that compose (see Allocator conservation).
 Each proof has its own harness module, which
@@ -54,6 +54,12 @@ run of ``dv/formal/run.sh`` with ``FORMAL_JOBS=2`` under a load of 21 to 31
 passed every task in 16 minutes of wall time and 1,253 s of CPU, with
 ``phases`` and ``surplus`` on bitwuzla (206 s and 97 s); with yices, as
 they are now, the same two tasks took 54 s and 113 s a few minutes later.
+
+Task ``rules`` of the predictor and the five covers added to its ``cover``
+task came after that run. Their times are from a later run of the three
+predictor tasks, one at a time, on the same shared machine at a load of
+about 25, in which ``prove`` took 4 s and the whole predictor proof 18 s of
+CPU.
 
 .. list-table::
    :header-rows: 1
@@ -107,11 +113,17 @@ they are now, the same two tasks took 54 s and 113 s a few minutes later.
      - 4 s
      - \-
      - proved (unbounded)
+   * - ``kpc_droop_pred`` ``rules``
+     - smtbmc, yices
+     - 1 domain of 4 cores
+     - none (new task)
+     - 11 s
+     - proved (k-induction, k = 1)
    * - ``kpc_droop_pred`` ``cover``
      - smtbmc, yices
      - 1 domain of 4 cores
      - 3 s
-     - \-
+     - 3 s (5 covers added)
      - every cover reached by step 11
    * - ``kpc_alloc`` ``phases``
      - smtbmc, yices
@@ -319,17 +331,25 @@ without help.
 Left out: the count thresholds (``thr_o``), hold times above 7 and a hold
 time that changes while a core is above level 0.
 
-Prediction level
+Droop prediction
 ----------------
 
 The harness ``kpc_droop_pred_fv`` runs one domain of four cores. The slot
 counts, the dispatch limits and stretch levels at the pins, the locked ratio,
 the enable, both shifts (legal or not), ``pred_mask``, ``pred_disp``,
-``pred_thr`` and ``pred_entry`` are free in every cycle. ``pred_hold`` is
-free but at most 7 and held from reset on. The harness sees only the ports.
-It counts the cycles for which the level has held its value and records
-whether the domain was quiet (disabled or at entry level 0, so never over the
-threshold) in every one of them.
+``pred_thr`` and ``pred_entry`` are free in every cycle. The harness has two
+sets of checks. Task ``prove`` checks the level from the ports, and task
+``rules`` checks every rule of the specification's averages, release mask,
+rise and level table one cycle at a time. Task ``cover`` reaches the
+interesting cases of both.
+
+Prediction level
+~~~~~~~~~~~~~~~~
+
+In task ``prove``, ``pred_hold`` is free but at most 7 and held from reset
+on, and the harness sees only the ports. It counts the cycles for which the
+level has held its value and records whether the domain was quiet (disabled
+or at entry level 0, so never over the threshold) in every one of them.
 
 .. list-table::
    :header-rows: 1
@@ -352,20 +372,97 @@ threshold) in every one of them.
      - A level above 0 that has been quiet since it was reached falls after
        exactly the hold time.
    * - ``a_limit``, ``a_event``, ``a_reset_quiet``
-     - ``pred_lim_o`` follows the level and the table, ``pred_evt_o`` marks
-       the cycles in which the level leaves 0, and both read their reset
-       values during reset.
+     - ``pred_lim_o`` is 15 at level 0 and the ``pred_disp`` entry of the
+       level above it, ``pred_evt_o`` marks the cycles in which the level
+       leaves 0, and both read their reset values during reset.
 
-PDR closes the task without help. The cover task reaches a rise from 0 to
-level 3, a rise from level 1 to 3, a rise at a threshold of 959 (every core
-15 slots up), a release while disabled, a release on time from level 3 and
-a second drop with a hold time of 3.
+PDR closes the task without help.
 
-Left out: the averages, the release mask and the threshold compare below
-the top of its range, which decide when the domain is over its threshold.
-The unit testbench checks them, and the rise of every core, against its
-model in every cycle. Hold times above 7 and a hold time that changes while
-a level is held are left out as well.
+Prediction rules
+~~~~~~~~~~~~~~~~
+
+Task ``rules`` is read with ``KPC_FV_RULES`` defined, which swaps the level
+checks above for the ones below and leaves ``pred_hold`` free in every
+cycle. The harness reads the registers that the specification names from
+the unit: the input register ``a``, the pin history of the mask rules, the
+mask counts ``m``, the accumulators ``F`` and ``S``, the domain rise ``R``
+and the hold count ``K``. In each cycle it computes their next values by the
+formulas of the specification, in wide enough arithmetic that no sum wraps,
+and checks them one edge later. The checks of the averages hold while the
+shifts of the updating cycle are legal (``kf`` 0 to 4, ``ks`` 1 to 8 and
+above ``kf``), because the register block refuses any other write. Every
+other check holds for any shift.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Meaning
+   * - ``a_reset_state``, ``a_input_register``
+     - ``F``, ``S``, ``m``, ``R`` and ``K`` read 0 during reset and in the
+       cycle after it. The input register and the pin history hold the pins
+       of the cycle before, and 0, 15, 0 and 0 after reset.
+   * - ``a_mask_step``
+     - ``m`` loads ``pred_mask`` on a start by the limit rise of a core that
+       used every slot of the old limit, a stretch fall or a ratio rise, and
+       otherwise counts down to 0.
+   * - ``a_fast_step``, ``a_slow_step``
+     - ``F' = F + a - (F >> kf)`` exactly. ``S'`` follows the same rule with
+       ``ks``, or is ``min(F' << (ks - kf), 4095)`` after a masked update.
+       Neither register wraps.
+   * - ``a_fast_up``, ``a_fast_down``, ``a_fast_rest``
+     - Below its rest band on ``a``, ``F`` rises and stops at ``a * 2^kf``
+       at the most. Above the band it falls and stops at ``a * 2^kf`` at the
+       least. In the band it does not change.
+   * - ``a_slow_up``, ``a_slow_down``, ``a_slow_rest``
+     - The same for an unmasked ``S`` with ``ks``.
+   * - ``a_fast_bound``, ``a_fast_above``, ``a_slow_bound``,
+       ``a_slow_above``, ``a_slow_load_bound``
+     - An accumulator below ``16 * 2^k`` stays below it, and one above it
+       falls. A masked ``S`` is below its bound whenever ``F'`` is below
+       its own.
+   * - ``a_masked_rise``
+     - After a masked update the rise of the core is 0 while the shifts
+       hold, so a masked core adds nothing to ``R``.
+   * - ``a_dom_rise``
+     - ``R`` is the sum over the cores of ``min(F >> kf, 15) - min(S >> ks,
+       15)`` of the cycle before.
+   * - ``a_level_step``, ``a_count_step``
+     - The level and ``K`` follow the table of the specification, with
+       ``over = pred_en and pred_entry != 0 and 16 * R > pred_thr`` and a
+       hold time of 0 acting as 1.
+
+The three settle checks are the review finding on averages that stall short
+of a constant input (DR-14 in the design review) in the form of a proof. On
+a constant slot count with constant shifts, each accumulator of an unmasked
+core moves closer to the rest band in every cycle and never past its edge,
+so it reaches the band and then stays there exactly. ``f`` and ``s`` are then both
+the slot count, and ``a_dom_rise`` gives a rise of exactly 0. The checks
+carry no bound on how many cycles the settling takes. An accumulator that
+stops short of the band fails ``a_fast_up``. A copy of the unit with the
+update of the finding (``F += ((a << kf) - F) >> kf``) fails it 4 cycles
+after reset, with the step checks taken out.
+
+Every check compares one edge of the unit with the rules applied to its
+state, so the set is 1-inductive and k-induction at depth 1 proves it for
+every depth. PDR had not closed the set after 5 minutes.
+
+Covers
+~~~~~~
+
+The cover task reaches a rise from 0 to level 3, a rise from level 1 to 3,
+a rise at a threshold of 959 (every core 15 slots up), a release while
+disabled, a release on time from level 3 and a second drop with a hold time
+of 3. It also reaches an ``F`` that settles from above, an ``F`` and an
+unmasked ``S`` above the bound of a lowered shift, a masked load of ``S``
+and a masked load saturated at 4095.
+
+Left out: hold times above 7 and a hold time that changes while a level is
+held in task ``prove`` (task ``rules`` checks the table for any hold time),
+the averages under illegal shifts, and a bound on the settling time. Task
+``rules`` reads the unit's registers by name, so a renamed register breaks
+the harness rather than the proof.
 
 Allocator conservation
 ----------------------
@@ -675,4 +772,9 @@ on seeds 1, 2 and 3. The prediction testbench fails unless at least 1,000
 rises, 1,000 drops, 200 releases on time and 2,000 enabled cycles at a
 threshold of 960 or more occur, and it saw 1,454 to 1,518 rises, 2,653 to
 2,761 drops, 384 to 431 releases on time and 3,970 to 4,134 such cycles per
-seed.
+seed. It also checks the rules of task ``rules``, and fails unless
+at least 10,000 settles of ``F`` and 1,000 of ``S`` onto the input register,
+100,000 masked updates and 1,000 core cycles with an accumulator above the
+bound of a lowered shift occur. It saw 28,603 to 30,834 and 4,143 to 5,471
+settles, 274,597 to 287,790 masked updates and 3,909 to 5,458 such cycles
+per seed.

@@ -1,4 +1,4 @@
-// Prediction level proof harness
+// Droop prediction proof harness
 
 module kpc_droop_pred_fv
   import kpc_pkg::*;
@@ -126,17 +126,20 @@ module kpc_droop_pred_fv
   logic [HeldW-1:0] hold_min;
   assign hold_min = (hold_q == '0) ? HeldW'(1) : hold_q[HeldW-1:0];
 
-  // Constrain reset and a small hold time, held from reset on
+  // Constrain reset, and for the level checks a small hold time held from reset on
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
     end
+`ifndef KPC_FV_RULES
     assume (hold_i <= time_t'(HoldMax));
     if (!first_q) begin
       assume (hold_i == hold_q);
     end
+`endif
   end
 
+`ifndef KPC_FV_RULES
   // Check the level, the limit and the event
   always_comb begin
     if (!rst_ni) begin
@@ -170,6 +173,253 @@ module kpc_droop_pred_fv
       a_event : assert (pred_evt == (pred_level != '0 && level_q == '0));
     end
   end
+`endif
+
+  // Read the state of the unit that the specification names
+  localparam int unsigned WideW = 20;
+  localparam int unsigned SumW = 8;
+  localparam logic [WideW-1:0] SlowSat = WideW'((1 << PredSlowAccW) - 1);
+
+  typedef logic [WideW-1:0] wide_t;
+  typedef logic signed [SumW-1:0] sum_t;
+
+  wide_t [NumCore-1:0] fast;
+  wide_t [NumCore-1:0] slow;
+  pred_mask_t [NumCore-1:0] mask;
+  sum_t dom_rise;
+  time_t hold_count;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCore; c++) begin
+      fast[c] = WideW'(u_dut.fast_q[c]);
+      slow[c] = WideW'(u_dut.slow_q[c]);
+      mask[c] = u_dut.mask_q[c];
+    end
+    dom_rise   = SumW'($signed(u_dut.dom_rise_q[0]));
+    hold_count = u_dut.hold_q[0];
+  end
+
+  // Keep the input register and pin history of the specification
+  disp_t  [NumCore-1:0] slots_q;
+  disp_t  [NumCore-1:0] dispatch_q;
+  level_t [NumCore-1:0] stretch_q;
+  ratio_t               ratio_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slots_q    <= '0;
+      dispatch_q <= '{default: DispFull};
+      stretch_q  <= '0;
+      ratio_q    <= '0;
+    end else begin
+      slots_q    <= slots_i;
+      dispatch_q <= dispatch_i;
+      stretch_q  <= stretch_i;
+      ratio_q    <= ratio_i;
+    end
+  end
+
+  // Take the registers of the unit once they are shown equal to the history
+  disp_t  [NumCore-1:0] slots_reg;
+  disp_t  [NumCore-1:0] dispatch_reg;
+  level_t [NumCore-1:0] stretch_reg;
+  ratio_t               ratio_reg;
+
+  assign slots_reg    = u_dut.slots_q;
+  assign dispatch_reg = u_dut.dispatch_q;
+  assign stretch_reg  = u_dut.stretch_q;
+  assign ratio_reg    = u_dut.ratio_q[0];
+
+  // Compute the next state by the rules of the specification
+  logic                     shift_legal;
+  wide_t                    fast_bound;
+  wide_t                    slow_bound;
+  logic       [NumCore-1:0] start;
+  logic       [NumCore-1:0] masked;
+  pred_mask_t [NumCore-1:0] mask_next;
+  wide_t      [NumCore-1:0] fast_next;
+  wide_t      [NumCore-1:0] slow_next;
+  wide_t      [NumCore-1:0] fast_rest;
+  wide_t      [NumCore-1:0] slow_rest;
+  sum_t       [NumCore-1:0] core_rise;
+  sum_t                     rise_next;
+  logic                     over;
+  level_t                   level_next;
+  time_t                    count_next;
+
+  assign shift_legal = (fast_shift_i <= pred_fast_t'(PredFastMax)) &&
+      (slow_shift_i <= pred_slow_t'(PredSlowMax)) && (slow_shift_i > pred_slow_t'(fast_shift_i));
+  assign fast_bound = WideW'(16) << fast_shift_i;
+  assign slow_bound = WideW'(16) << slow_shift_i;
+
+  always_comb begin
+    rise_next = '0;
+    for (int unsigned c = 0; c < NumCore; c++) begin
+      wide_t fast_whole;
+      wide_t slow_whole;
+      wide_t fast_load;
+
+      // Mask start and count
+      start[c] = ((dispatch_i[c] > dispatch_reg[c]) && (slots_reg[c] == dispatch_reg[c])) ||
+          (stretch_i[c] < stretch_reg[c]) || (ratio_i > ratio_reg);
+      masked[c] = (mask[c] != '0);
+      mask_next[c] = start[c] ? mask_i : masked[c] ? mask[c] - 1'b1 : '0;
+
+      // Averages, the masked one loaded from the fast one
+      fast_next[c] = fast[c] + WideW'(slots_reg[c]) - (fast[c] >> fast_shift_i);
+      fast_load = fast_next[c] << (slow_shift_i - pred_slow_t'(fast_shift_i));
+      if (masked[c]) begin
+        slow_next[c] = (fast_load > SlowSat) ? SlowSat : fast_load;
+      end else begin
+        slow_next[c] = slow[c] + WideW'(slots_reg[c]) - (slow[c] >> slow_shift_i);
+      end
+      fast_rest[c] = WideW'(slots_reg[c]) << fast_shift_i;
+      slow_rest[c] = WideW'(slots_reg[c]) << slow_shift_i;
+
+      // Whole slots clipped at 15
+      fast_whole   = fast[c] >> fast_shift_i;
+      slow_whole   = slow[c] >> slow_shift_i;
+      if (fast_whole > WideW'(DispFull)) fast_whole = WideW'(DispFull);
+      if (slow_whole > WideW'(DispFull)) slow_whole = WideW'(DispFull);
+      core_rise[c] = sum_t'(fast_whole) - sum_t'(slow_whole);
+      rise_next = rise_next + core_rise[c];
+    end
+
+    // Threshold compare and the level table, a hold time of 0 acting as 1
+    over = pred_en_i && (entry_i != '0) && (int'(dom_rise) * 16 > int'(thr_i));
+    level_next = pred_level;
+    count_next = '0;
+    if (over) begin
+      level_next = (entry_i > pred_level) ? entry_i : pred_level;
+    end else if (pred_level == '0) begin
+      level_next = '0;
+    end else if (32'(hold_count) + 1 >= ((hold_i == '0) ? 32'd1 : 32'(hold_i))) begin
+      level_next = pred_level - 2'd1;
+    end else begin
+      count_next = hold_count + 1'b1;
+    end
+  end
+
+  // Hold the state, the rules and the shifts of the cycle before
+  logic                     legal_q;
+  logic                     same_shifts;
+  pred_fast_t               fast_shift_q;
+  pred_slow_t               slow_shift_q;
+  wide_t      [NumCore-1:0] fast_q;
+  wide_t      [NumCore-1:0] slow_q;
+  wide_t      [NumCore-1:0] fast_rest_q;
+  wide_t      [NumCore-1:0] slow_rest_q;
+  logic       [NumCore-1:0] fast_low_q;
+  logic       [NumCore-1:0] fast_high_q;
+  logic       [NumCore-1:0] slow_low_q;
+  logic       [NumCore-1:0] slow_high_q;
+  wide_t                    fast_bound_q;
+  wide_t                    slow_bound_q;
+  logic       [NumCore-1:0] masked_q;
+  pred_mask_t [NumCore-1:0] mask_next_q;
+  wide_t      [NumCore-1:0] fast_next_q;
+  wide_t      [NumCore-1:0] slow_next_q;
+  sum_t                     rise_next_q;
+  level_t                   level_next_q;
+  time_t                    count_next_q;
+
+  always_ff @(posedge clk_i) begin
+    legal_q      <= shift_legal;
+    fast_shift_q <= fast_shift_i;
+    slow_shift_q <= slow_shift_i;
+    fast_bound_q <= fast_bound;
+    slow_bound_q <= slow_bound;
+    fast_q       <= fast;
+    slow_q       <= slow;
+    fast_rest_q  <= fast_rest;
+    slow_rest_q  <= slow_rest;
+    masked_q     <= masked;
+    mask_next_q  <= mask_next;
+    fast_next_q  <= fast_next;
+    slow_next_q  <= slow_next;
+    rise_next_q  <= rise_next;
+    level_next_q <= level_next;
+    count_next_q <= count_next;
+    for (int unsigned c = 0; c < NumCore; c++) begin
+      fast_low_q[c]  <= (fast[c] >> fast_shift_i) < WideW'(slots_reg[c]);
+      fast_high_q[c] <= (fast[c] >> fast_shift_i) > WideW'(slots_reg[c]);
+      slow_low_q[c]  <= (slow[c] >> slow_shift_i) < WideW'(slots_reg[c]);
+      slow_high_q[c] <= (slow[c] >> slow_shift_i) > WideW'(slots_reg[c]);
+    end
+  end
+
+  assign same_shifts = (fast_shift_i == fast_shift_q) && (slow_shift_i == slow_shift_q);
+
+`ifdef KPC_FV_RULES
+  // Check the averages, masks, rise and level against the rules
+  always_comb begin
+    if (first_q || !rst_ni || !rst_n_q) begin
+      a_reset_state :
+      assert (fast == '0 && slow == '0 && mask == '0 && dom_rise == '0 && hold_count == '0);
+    end
+
+    if (!first_q && rst_ni) begin
+      a_input_register :
+      assert (slots_reg == slots_q && dispatch_reg == dispatch_q &&
+                                 stretch_reg == stretch_q && ratio_reg == ratio_q);
+    end
+
+    if (!first_q && rst_n_q && rst_ni) begin
+      a_mask_step : assert (mask == mask_next_q);
+      a_dom_rise : assert (dom_rise == rise_next_q);
+      a_level_step : assert (pred_level == level_next_q);
+      a_count_step : assert (hold_count == count_next_q);
+
+      if (legal_q) begin
+        a_fast_step : assert (fast == fast_next_q);
+        a_slow_step : assert (slow == slow_next_q);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCore; c++) begin : g_core
+    always_comb begin
+      if (!first_q && rst_n_q && rst_ni && legal_q) begin
+        // Settle on the input register exactly, from either side, and stay there
+        if (fast_low_q[c]) begin
+          a_fast_up : assert (fast[c] > fast_q[c] && fast[c] <= fast_rest_q[c]);
+        end else if (fast_high_q[c]) begin
+          a_fast_down : assert (fast[c] < fast_q[c] && fast[c] >= fast_rest_q[c]);
+        end else begin
+          a_fast_rest : assert (fast[c] == fast_q[c]);
+        end
+        if (!masked_q[c]) begin
+          if (slow_low_q[c]) begin
+            a_slow_up : assert (slow[c] > slow_q[c] && slow[c] <= slow_rest_q[c]);
+          end else if (slow_high_q[c]) begin
+            a_slow_down : assert (slow[c] < slow_q[c] && slow[c] >= slow_rest_q[c]);
+          end else begin
+            a_slow_rest : assert (slow[c] == slow_q[c]);
+          end
+        end
+
+        // Stay below the bound, or fall towards it
+        if (fast_q[c] < fast_bound_q) begin
+          a_fast_bound : assert (fast[c] < fast_bound_q);
+        end else begin
+          a_fast_above : assert (fast[c] < fast_q[c]);
+        end
+        if (masked_q[c]) begin
+          a_slow_load_bound : assert (fast[c] >= fast_bound_q || slow[c] < slow_bound_q);
+        end else if (slow_q[c] < slow_bound_q) begin
+          a_slow_bound : assert (slow[c] < slow_bound_q);
+        end else begin
+          a_slow_above : assert (slow[c] < slow_q[c]);
+        end
+
+        // A masked update leaves no rise while the shifts hold
+        if (masked_q[c] && same_shifts) begin
+          a_masked_rise : assert (core_rise[c] == '0);
+        end
+      end
+    end
+  end
+`endif
 
   // Reach the entry level, a rise at the highest threshold in reach, a paced release, a release
   // while disabled and one on time
@@ -183,6 +433,19 @@ module kpc_droop_pred_fv
       c_release_on_time :
       cover (level_q == 2'd3 && pred_level == 2'd2 && quiet_q && held_q == hold_min &&
              hold_i == 16'd4);
+    end
+  end
+
+  // Reach a settle from above, accumulators above a lowered bound, a masked load and a saturated
+  // one
+  always_comb begin
+    if (!first_q && rst_n_q && rst_ni && legal_q) begin
+      c_fast_settle_down :
+      cover (fast_high_q[0] && (fast[0] >> fast_shift_q) == (fast_rest_q[0] >> fast_shift_q));
+      c_fast_above : cover (fast_q[0] >= fast_bound_q);
+      c_slow_above : cover (!masked_q[0] && slow_q[0] >= slow_bound_q);
+      c_masked_load : cover (masked_q[0] && slow[0] != '0 && slow[0] != slow_q[0]);
+      c_masked_full : cover (masked_q[0] && slow[0] == SlowSat);
     end
   end
 

@@ -26,6 +26,7 @@ runs=(
   "kpc_droop_resp level"
   "kpc_droop_resp action"
   "kpc_droop_resp cover"
+  "kpc_droop_pred rules"
   "kpc_droop_pred prove"
   "kpc_droop_pred cover"
   "kpc_alloc_dom cover"

@@ -200,6 +200,7 @@ the same tasks took up to ten times the CPU time.
 | The same | 2 domains | proved, k-induction at k = 4 | 430 s |
 | Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 11 s |
 | Prediction level: rise only to the entry level while enabled and never at a threshold of 960 or more (out of reach of 15 slots per core), one level per hold time at most, exactly one hold time after a level change when never over since | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 4 s |
+| Prediction rules, one edge at a time: input register and pin history, mask count, both accumulator updates exact and without overflow (the masked load with its saturation), settle onto a constant input from either side without passing it and stay there, bounds, no rise after a masked update, the domain rise from whole slots, the threshold compare and the level table | 1 domain of 4 cores, any hold time, averages under legal shifts | proved, k-induction at k = 1 | 11 s (whole predictor proof 18 s, measured later on the same shared machine at a load of about 25) |
 | Allocator stages: search grants within the budget and equal to the claims when they fit, core parts within partition budgets, domain budgets within their bound | 2 partitions, 2 cores, 1 domain | proved, k-induction at k = 4 | 39 s |
 | Whole allocator: partition budgets plus the unmapped reservation within L, every guarantee when the floor claims fit, core budgets within partition budgets and the domain bound, cores outside every partition at 0, map unconstrained | 2 partitions by 2 cores, stages as proved contracts | proved, k-induction at k = 1 in four tasks | about 330 s (phases 54, serial 144, surplus 113, prove 18) |
 
@@ -386,6 +387,7 @@ stretch).
 | Load step under a peak throttle, and beside a stretch release of another core | predicted like any other | limit at the pins in the same cycle as on a free twin domain | `make test-top` (`pred_target_capped`, `pred_target_beside`) |
 | Predictor outputs against the unit bench's model | exact in every cycle | 0 errors in 5.3 to 6.4 million checks per seed, seeds 1, 7 and 42 | `make test-unit` (`droop_pred`) |
 | Prediction level: rise only to the entry level, one level per hold time | proved | unbounded (PDR), 1 domain of 4 cores | `make formal` |
+| Prediction rules: mask count, exact averages that settle onto a constant input, domain rise, threshold compare and level table | proved | unbounded (k-induction at k = 1), 1 domain of 4 cores | `make formal` |
 | Mutants of the predictor | killed | M34 to M36 killed by the predictor unit bench | `make mutants` |
 
 Still to do for the feature: the telemetry counter array (now exactly 4,096
@@ -421,9 +423,11 @@ missed target or a weakness found by a test, a probe or reasoning.
 - A droop release in throttle and both actions raises the dispatch limit of
   every core of a domain together (4, 8, 12, 15 at the hold-time pace), as
   specified. The ringing of those steps is not measured by any target.
-- The predictor proof covers the level rules only. The averages, masks and
-  threshold compare are checked by the unit testbench and the cycle model,
-  and the unit relies on the register block to refuse illegal shifts.
+- The predictor proof checks the averages only under legal shifts, and the
+  unit relies on the register block to refuse illegal ones. The settling of
+  an average onto a constant input is proved as a step towards the input in
+  every cycle that never passes it, with no bound on the number of cycles.
+  The rules proof reads the unit's registers by name.
 - The socket guarantee holds by construction for every window after the
   first of an episode. The window after a first window stays below the
   platform limit only when the throttle is deep enough for the inequality in
