@@ -38,10 +38,58 @@ typedef enum int {
   CovCornerProchotRaise
 } kpc_cov_corner_e;
 
+typedef enum int {
+  CovMaskDispatch,
+  CovMaskStretch,
+  CovMaskDispatchStretch,
+  CovMaskRatio
+} kpc_cov_mask_e;
+
+typedef enum int {
+  CovPredRaise1To2,
+  CovPredRaise1To3,
+  CovPredRaise2To3
+} kpc_cov_raise_e;
+
+typedef enum int {
+  CovPredReleaseEnabled,
+  CovPredReleaseDisabled,
+  CovPredReleaseEntryOff
+} kpc_cov_release_e;
+
+typedef enum int {
+  CovPredEnableQuiet,
+  CovPredEnableOver,
+  CovPredDisableQuiet,
+  CovPredDisableHeld,
+  CovPredDisableOver
+} kpc_cov_pred_en_e;
+
+typedef enum int {
+  CovShiftFastHigh,
+  CovShiftSlowZero,
+  CovShiftSlowHigh,
+  CovShiftSlowNotAbove
+} kpc_cov_shift_e;
+
+typedef enum int {
+  CovPredOverAtExpiry,
+  CovPredMaskRestart,
+  CovPredEntryBelowLevel,
+  CovPredTableWriteHeld,
+  CovPredRiseBelowLimit
+} kpc_cov_pred_corner_e;
+
+// Prediction models of the tests, defined with them
+typedef class ind_pred_model;
+typedef class ind_droop_model;
+
 // Cover collector, fed the reference stream after the register mirror
 class kpc_cover extends kpc_ref_model;
   kpc_reg_ref regs;
   kpc_droop_model droop;  // set by the tests that check the droop path
+  ind_pred_model pred;    // set by the prediction tests
+  ind_droop_model pred_droop;
   axi_access_t pending_acc[$];
 
   // Previous cycle
@@ -72,6 +120,19 @@ class kpc_cover extends kpc_ref_model;
 
   // Interrupt clears awaiting a read
   bit [IrqCount-1:0] clear_pending = '0;
+
+  // Locked ratio from the lock pins, and the mask starts of this cycle
+  int unsigned locked[MaxDomains];
+  bit          lock_before[MaxDomains];
+  bit          mask_start[MaxCores];
+
+  // Prediction view of the previous cycle
+  int unsigned pred_level_prev[MaxDomains];
+  bit          droop_prev[MaxDomains];
+  bit          beside_prev[MaxDomains];
+  bit          pred_en_prev = 1'b0;
+  int          rise_peak[MaxDomains];
+  bit          rise_over[MaxDomains];
 
   covergroup cg_policy with function sample(int unsigned policy, int unsigned parts, bit changed);
     cp_policy: coverpoint policy {bins fair = {0}; bins strict = {1}; bins hard_cap = {2};}
@@ -161,6 +222,103 @@ class kpc_cover extends kpc_ref_model;
     }
   endgroup
 
+  covergroup cg_pred_entry with function sample(int unsigned level, int unsigned action, bit pins_low);
+    cp_level: coverpoint level {bins level1 = {1}; bins level2 = {2}; bins level3 = {3};}
+    cp_action: coverpoint action {bins stretch = {0}; bins throttle = {1}; bins both = {2};}
+    cp_pins: coverpoint pins_low {bins lowered = {0}; bins already_low = {1};}
+    x_level_action: cross cp_level, cp_action;
+  endgroup
+
+  covergroup cg_pred_level with function sample(int unsigned level, int unsigned action);
+    cp_level: coverpoint level {bins level1 = {1}; bins level2 = {2}; bins level3 = {3};}
+    cp_action: coverpoint action {bins stretch = {0}; bins throttle = {1}; bins both = {2};}
+    x_level_action: cross cp_level, cp_action;
+  endgroup
+
+  covergroup cg_pred_raise with function sample(kpc_cov_raise_e step);
+    cp_step: coverpoint step {
+      bins level1_to_2 = {CovPredRaise1To2};
+      bins level1_to_3 = {CovPredRaise1To3};
+      bins level2_to_3 = {CovPredRaise2To3};
+    }
+  endgroup
+
+  covergroup cg_pred_release with function sample(int unsigned from_level, int unsigned hold, bit paced,
+                                                  kpc_cov_release_e state);
+    cp_from: coverpoint from_level {bins level1 = {1}; bins level2 = {2}; bins level3 = {3};}
+    cp_hold: coverpoint hold {bins zero = {0}; bins one = {1}; bins longer = {[2 : 65535]};}
+    cp_paced: coverpoint paced {bins unpaced = {0}; bins paced = {1};}
+    cp_state: coverpoint state {
+      bins enabled = {CovPredReleaseEnabled};
+      bins disabled = {CovPredReleaseDisabled};
+      bins entry_off = {CovPredReleaseEntryOff};
+    }
+    x_from_paced: cross cp_from, cp_paced;
+  endgroup
+
+  covergroup cg_pred_enable with function sample(kpc_cov_pred_en_e change);
+    cp_change: coverpoint change {
+      bins enable_quiet = {CovPredEnableQuiet};
+      bins enable_over = {CovPredEnableOver};
+      bins disable_quiet = {CovPredDisableQuiet};
+      bins disable_held = {CovPredDisableHeld};
+      bins disable_over = {CovPredDisableOver};
+    }
+  endgroup
+
+  covergroup cg_pred_beside with function sample(int unsigned action, bit prediction_later);
+    cp_action: coverpoint action {bins stretch = {0}; bins throttle = {1}; bins both = {2};}
+    cp_order: coverpoint prediction_later {bins droop_later = {0}; bins prediction_later = {1};}
+  endgroup
+
+  covergroup cg_pred_thr with function sample(int unsigned thr, int unsigned peak, bit over);
+    cp_thr: coverpoint thr {
+      bins zero = {0};
+      bins reset_value = {78};
+      bins other = {[1 : 77], [79 : 1022]};
+      bins max = {1023};
+    }
+    cp_peak: coverpoint peak {bins low = {[1 : 4]}; bins middle = {[5 : 29]}; bins high = {[30 : 60]};}
+    cp_over: coverpoint over {bins held_off = {0}; bins over = {1};}
+    x_thr_over: cross cp_thr, cp_over;
+    x_thr_peak: cross cp_thr, cp_peak;
+  endgroup
+
+  covergroup cg_pred_shift with function sample(int unsigned fast, int unsigned slow);
+    cp_fast: coverpoint fast {bins zero = {0}; bins middle = {[1 : 3]}; bins four = {4};}
+    cp_slow: coverpoint slow {bins one = {1}; bins middle = {[2 : 7]}; bins eight = {8};}
+  endgroup
+
+  covergroup cg_pred_refused with function sample(kpc_cov_shift_e rule, int unsigned bytes);
+    cp_rule: coverpoint rule {
+      bins fast_above_4 = {CovShiftFastHigh};
+      bins slow_zero = {CovShiftSlowZero};
+      bins slow_above_8 = {CovShiftSlowHigh};
+      bins slow_not_above_fast = {CovShiftSlowNotAbove};
+    }
+    cp_bytes: coverpoint bytes {bins both = {3}; bins fast_only = {1}; bins slow_only = {2};}
+  endgroup
+
+  covergroup cg_pred_mask with function sample(kpc_cov_mask_e cause, bit masking);
+    cp_cause: coverpoint cause {
+      bins dispatch_rise = {CovMaskDispatch};
+      bins stretch_fall = {CovMaskStretch};
+      bins dispatch_rise_and_stretch_fall = {CovMaskDispatchStretch};
+      bins ratio_rise = {CovMaskRatio};
+    }
+    cp_masking: coverpoint masking {bins off = {0}; bins on = {1};}
+  endgroup
+
+  covergroup cg_pred_corner with function sample(kpc_cov_pred_corner_e corner);
+    cp_corner: coverpoint corner {
+      bins over_at_hold_expiry = {CovPredOverAtExpiry};
+      bins mask_restarted = {CovPredMaskRestart};
+      bins entry_below_level = {CovPredEntryBelowLevel};
+      bins table_write_held = {CovPredTableWriteHeld};
+      bins rise_below_limit = {CovPredRiseBelowLimit};
+    }
+  endgroup
+
   function new(kpc_reg_ref regs);
     super.new("cover");
     this.regs = regs;
@@ -175,10 +333,22 @@ class kpc_cover extends kpc_ref_model;
     cg_axi = new;
     cg_irq = new;
     cg_corner = new;
+    cg_pred_entry = new;
+    cg_pred_level = new;
+    cg_pred_raise = new;
+    cg_pred_release = new;
+    cg_pred_enable = new;
+    cg_pred_beside = new;
+    cg_pred_thr = new;
+    cg_pred_shift = new;
+    cg_pred_refused = new;
+    cg_pred_mask = new;
+    cg_pred_corner = new;
     reset_state();
   endfunction
 
   function void reset_state();
+    logic [31:0] mode;
     foreach (ratio[d]) begin
       ratio[d] = KpcDefaultCfg.BootRatio;
       vcode[d] = 255;
@@ -193,6 +363,18 @@ class kpc_cover extends kpc_ref_model;
     alloc_seen = 1'b0;
     policy_prev = regs.get(RegMode) & 32'h3;
     action_prev = (regs.get(RegMode) >> 4) & 32'h3;
+    foreach (locked[d]) begin
+      locked[d] = KpcDefaultCfg.BootRatio;
+      lock_before[d] = 1'b0;
+      pred_level_prev[d] = 0;
+      droop_prev[d] = 1'b0;
+      beside_prev[d] = 1'b0;
+      rise_peak[d] = 0;
+      rise_over[d] = 1'b0;
+    end
+    foreach (mask_start[c]) mask_start[c] = 1'b0;
+    mode = regs.get(RegMode);
+    pred_en_prev = mode[ModePredEn];
   endfunction
 
   // Rail code the sequencer needs at a ratio
@@ -234,6 +416,8 @@ class kpc_cover extends kpc_ref_model;
       sample_droop(s);
       sample_dvfs(s);
       sample_therm(s);
+      sample_mask(s);
+      if (pred != null) sample_pred(s);
     end
     sample_accesses(s);
     prev = s;
@@ -347,6 +531,142 @@ class kpc_cover extends kpc_ref_model;
     end
   endfunction
 
+  // Mask starts from the pins: a limit rise used to the full, a stretch fall, a locked ratio rise
+  function void sample_mask(const ref kpc_snap_t s);
+    bit masking = (regs.get(RegPredMask) & 32'hFF) != 0;
+    bit ratio_up[MaxDomains];
+
+    // Locked ratio steps in the cycle after its lock rises
+    foreach (locked[d]) begin
+      int unsigned r = locked[d];
+      if (prev.cg_rsp[d].lock && !lock_before[d]) r = prev.cg_req[d].ratio;
+      ratio_up[d] = r > locked[d];
+      locked[d] = r;
+      lock_before[d] = prev.cg_rsp[d].lock;
+      if (ratio_up[d]) cg_pred_mask.sample(CovMaskRatio, masking);
+    end
+
+    // Slot count of the cycle before against the old limit
+    foreach (s.core_out[c]) begin
+      int unsigned limit = s.core_out[c].dispatch;
+      int unsigned limit_prev = prev.core_out[c].dispatch;
+      bit rise = limit > limit_prev;
+      bit by_limit = rise && prev.slots[c] == limit_prev;
+      bit by_stretch = s.core_out[c].stretch < prev.core_out[c].stretch;
+      mask_start[c] = by_limit || by_stretch || ratio_up[c/4];
+      if (by_limit && by_stretch) cg_pred_mask.sample(CovMaskDispatchStretch, masking);
+      else if (by_limit) cg_pred_mask.sample(CovMaskDispatch, masking);
+      else if (by_stretch) cg_pred_mask.sample(CovMaskStretch, masking);
+      if (rise && prev.slots[c] < limit_prev && !mask_start[c]) cg_pred_corner.sample(CovPredRiseBelowLimit);
+    end
+  endfunction
+
+  // Predictor levels from the cycle model. The collector is added to the stream before the
+  // test's models, so here they still hold their registers of this cycle.
+  function void sample_pred(const ref kpc_snap_t s);
+    logic [31:0] mode = regs.get(RegMode);
+    logic [31:0] shift = regs.get(RegPredShift);
+    logic [31:0] table_word = regs.get(RegPredDisp);
+    int unsigned action = mode[5:4];
+    bit en = mode[ModePredEn];
+    bit paced = regs.get(RegRampInterval) != 0;
+    bit any_over = 1'b0, any_held = 1'b0, any_held_over = 1'b0;
+
+    foreach (pred_level_prev[d]) begin
+      logic [31:0] word = regs.get(dom_addr(d, DomPred));
+      int unsigned hold = word[15:0], thr = word[25:16], entry = word[29:28];
+      int unsigned level = pred.level[d], level_prev = pred_level_prev[d];
+      int rise = pred.rise[d];
+      bit thr_hit = 16 * rise > int'(thr);
+      bit over = en && entry != 0 && thr_hit;
+      bit droop = 1'b0, beside;
+
+      any_over |= over;
+      any_held |= level > 0;
+      any_held_over |= level > 0 && entry != 0 && thr_hit;
+
+      // Entries, raises and release steps
+      if (level > 0 && level_prev == 0) begin
+        int unsigned limit = (table_word >> (4 * (level - 1))) & 32'hF;
+        bit pins_low = 1'b1;
+        for (int unsigned c = 4 * d; c < 4 * d + 4; c++) if (s.core_out[c].dispatch > limit) pins_low = 1'b0;
+        cg_pred_entry.sample(level, action, pins_low);
+        cg_pred_shift.sample(shift[2:0], shift[11:8]);
+      end else if (level > level_prev) begin
+        if (level_prev == 1 && level == 2) cg_pred_raise.sample(CovPredRaise1To2);
+        else if (level_prev == 1) cg_pred_raise.sample(CovPredRaise1To3);
+        else cg_pred_raise.sample(CovPredRaise2To3);
+      end else if (level < level_prev) begin
+        kpc_cov_release_e state = CovPredReleaseEnabled;
+        if (!en) state = CovPredReleaseDisabled;
+        else if (entry == 0) state = CovPredReleaseEntryOff;
+        cg_pred_release.sample(level_prev, hold, paced, state);
+      end
+      if (level > 0 && level != level_prev) cg_pred_level.sample(level, action);
+
+      // Collisions of the level rules
+      if (over && level > 0 && pred.hold[d] + 1 >= ((hold == 0) ? 1 : hold)) cg_pred_corner.sample(CovPredOverAtExpiry);
+      if (over && level > 0 && entry < level) cg_pred_corner.sample(CovPredEntryBelowLevel);
+      for (int unsigned c = 4 * d; c < 4 * d + 4; c++)
+        if (mask_start[c] && pred.mask[c] > 0) cg_pred_corner.sample(CovPredMaskRestart);
+
+      // Prediction beside a droop of the same domain, from the droop model where there is one
+      for (int unsigned c = 4 * d; c < 4 * d + 4; c++) begin
+        if (pred_droop != null && pred_droop.level[c] > 0) droop = 1'b1;
+        if (pred_droop == null && s.core_out[c].stretch > 0) droop = 1'b1;
+      end
+      beside = droop && level > 0;
+      if (beside && !beside_prev[d]) cg_pred_beside.sample(action, droop_prev[d] && level_prev == 0);
+      beside_prev[d] = beside;
+      droop_prev[d] = droop;
+
+      // Rise episodes against the threshold, sampled at their end
+      if (rise > 0) begin
+        if (rise > rise_peak[d]) rise_peak[d] = rise;
+        rise_over[d] |= thr_hit;
+      end else if (rise_peak[d] > 0) begin
+        cg_pred_thr.sample(thr, rise_peak[d], rise_over[d]);
+        rise_peak[d] = 0;
+        rise_over[d] = 1'b0;
+      end
+      pred_level_prev[d] = level;
+    end
+
+    // Enable changes at a period boundary, against the domains in that cycle
+    if (en && !pred_en_prev) cg_pred_enable.sample(any_over ? CovPredEnableOver : CovPredEnableQuiet);
+    if (!en && pred_en_prev) begin
+      if (!any_held) cg_pred_enable.sample(CovPredDisableQuiet);
+      if (any_held) cg_pred_enable.sample(CovPredDisableHeld);
+      if (any_held_over) cg_pred_enable.sample(CovPredDisableOver);
+    end
+    pred_en_prev = en;
+  endfunction
+
+  // Refused shift pair from management, judged on the written bytes merged with the held value
+  function void sample_shift_refused(axi_access_t acc);
+    logic [31:0] merged = regs.get(RegPredShift);
+    int unsigned bytes = {acc.strb[1], acc.strb[0]};
+    int unsigned fast, slow;
+    if (acc.strb[0]) merged[7:0] = acc.data[7:0];
+    if (acc.strb[1]) merged[15:8] = acc.data[15:8];
+    fast = merged[2:0];
+    slow = merged[11:8];
+    if (fast > 4) cg_pred_refused.sample(CovShiftFastHigh, bytes);
+    if (slow == 0) cg_pred_refused.sample(CovShiftSlowZero, bytes);
+    if (slow > 8) cg_pred_refused.sample(CovShiftSlowHigh, bytes);
+    if (slow <= fast) cg_pred_refused.sample(CovShiftSlowNotAbove, bytes);
+  endfunction
+
+  // Prediction table written while a level is held
+  virtual function void write_edge(axi_access_t acc);
+    if (pred == null || {acc.addr[15:2], 2'b00} != RegPredDisp) return;
+    foreach (pred.level_now[d])
+      if (pred.level_now[d] > 0) begin
+        cg_pred_corner.sample(CovPredTableWriteHeld);
+        return;
+      end
+  endfunction
+
   // Sample the boundary after the mirror has loaded its active copies
   virtual function void clock_edge(const ref kpc_snap_t s);
     if (!in_reset) sample_boundary(s);
@@ -397,6 +717,7 @@ class kpc_cover extends kpc_ref_model;
       if (acc.write && !slverr && a == RegMode && alloc_seen && acc.hs_cycle + 2 > alloc_start &&
           acc.hs_cycle + 2 <= alloc_start + 300)
         cg_corner.sample(CovCornerModeInAlloc);
+      if (acc.write && slverr && a == RegPredShift && acc.user == RequesterMgmt) sample_shift_refused(acc);
       if (slverr) continue;
 
       // Interrupt status reads and clears

@@ -42,6 +42,8 @@ class ind_pred_base extends ind_test_base;
     ramp.idroop = dm;
     ramp.ipred = pm;
     env.add_ref_model(ramp);
+    env.cov.pred = pm;
+    env.cov.pred_droop = dm;
   endfunction
 
   // Count that requests exactly this level with the programmed thresholds

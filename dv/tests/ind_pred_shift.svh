@@ -39,6 +39,9 @@ class ind_pred_shift extends ind_pred_base;
       env.wait_cycles($urandom_range(1, 20));
       wr(RegPredShift, refused[i], AxiSlverr);
       wr(RegPredShift, {refused[i][31:8], 8'h07}, AxiSlverr, 4'b0001);
+
+      // A SLOW byte alone is judged against the held FAST
+      wr(RegPredShift, {20'h0, 4'(pairs[i][2:0]), 8'h00}, AxiSlverr, 4'b0010);
       rd_check(RegPredShift, pairs[i], $sformatf("%s after the refused pair 0x%04h", what, refused[i][15:0]));
       env.wait_cycles(200);
       load_step(4, 7, 15, 1, 0);

@@ -149,6 +149,38 @@ class ind_pred_writes extends ind_pred_base;
     for (int c = 0; c < 4; c++)
       check(env.vif.core_out[c].dispatch == 4'd15, $sformatf("core %0d dispatch %0d after the release with the entry at 0",
                                                             c, env.vif.core_out[c].dispatch));
+
+    // Entry raised while the domain is over its threshold, by one level and by two. Levels 1 and 2
+    // keep the pins at 15, so that the slots and the rise stay high until level 3.
+    wr(RegPredShift, 32'h0000_0502);
+    wr(RegPredDisp, 32'h0000_08FF);
+    wr(dom_addr(0, DomPred), pred_word(200, 78, 1));
+    load_step(0, 3, 1, 15, 0);
+    env.wait_cycles(6);
+    wr(dom_addr(0, DomPred), pred_word(200, 78, 2));
+    env.wait_cycles(4);
+    wr(dom_addr(0, DomPred), pred_word(200, 78, 3));
+    env.wait_cycles(20);
+    for (int c = 0; c < 4; c++)
+      check(env.vif.core_out[c].dispatch == 4'd8, $sformatf("core %0d dispatch %0d after the entry was raised from 1 through 2 to 3",
+                                                           c, env.vif.core_out[c].dispatch));
+    load_step(0, 3, 15, 1, 0);
+    env.wait_cycles(900);
+    wr(dom_addr(0, DomPred), pred_word(200, 78, 1));
+    load_step(0, 3, 1, 15, 0);
+    env.wait_cycles(6);
+    wr(dom_addr(0, DomPred), pred_word(200, 78, 3));
+    env.wait_cycles(20);
+    for (int c = 0; c < 4; c++)
+      check(env.vif.core_out[c].dispatch == 4'd8, $sformatf("core %0d dispatch %0d after the entry was raised from 1 to 3",
+                                                           c, env.vif.core_out[c].dispatch));
+    load_step(0, 3, 15, 1, 0);
+    env.wait_cycles(900);
+    wr(RegPredDisp, 32'h0000_08AC);
+    env.flush();
+    progress($sformatf("%0d raises of a held level", pm.raises));
+    check(pm.raises >= 3, $sformatf("only %0d raises of a held level", pm.raises));
+
     progress($sformatf("%0d domain-cycles over the threshold with the entry below the held level", pm.over_below_entry));
     check(pm.over_below_entry > 0, "no domain was over its threshold with its entry below the held level");
 

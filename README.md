@@ -171,7 +171,7 @@ reset timebase unless the test says otherwise.
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
 | Line coverage | 90% | 99.5% (654 of 657 points), every unit 95% or more, 29 points excluded with reasons | `make coverage` |
 | Branch coverage | 90% | 98.5% (1,018 of 1,033), every unit 95.8% or more | `make coverage` |
-| Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes | `make coverage` |
+| Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes, measured before the prediction cover groups were added. Of the 115 bins of the prediction cover groups, 113 hit, 2 excluded (threshold compares that no rise can reach) and 0 holes over the 17 runs of the `ind_pred_` and `pred_target_` tests of the test list alone | `make coverage`; the prediction bins by `dv/scripts/coverage_report.py` on the runs of those 17 tests |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +464.2 ps worst setup slack, 0 of 86,722 endpoints violating (rail check voltage to the sustained limit power), 401,956 cells (-274.8 ps before the socket check registered the platform limit) | `make synth` |
 
@@ -387,12 +387,46 @@ stretch).
 | Prediction level: rise only to the entry level, one level per hold time | proved | unbounded (PDR), 1 domain of 4 cores | `make formal` |
 | Mutants of the predictor | killed | M34 to M36 killed by the predictor unit bench | `make mutants` |
 
+### Prediction cover points
+
+The prediction cover groups sit in the test plan's cover collector
+(`dv/tb/kpc_cover.svh`) beside the others and are checked by `make coverage`
+in the same way. The mask starts and the refused shift writes are sampled
+from the pins and the AXI accesses in every test. The groups of the
+prediction level are sampled from the predictor's cycle model, and the
+droop beside it from the droop model, in the tests that instantiate them
+(the `ind_pred_` tests). The `pred_target_` tests have neither model, so they
+reach only the groups taken from the pins.
+
+| Cover group | Bins |
+| --- | --- |
+| `cg_pred_entry` | Entry from level 0 at entry level 1, 2 and 3, crossed with the droop action (stretch, throttle, both), and whether the entry lowered the domain's dispatch pins or found them at the limit already |
+| `cg_pred_level` | Every level 1 to 3 reached by an entry, a raise or a release step, crossed with the droop action |
+| `cg_pred_raise` | A held level raised by a higher entry level, from 1 to 2, 1 to 3 and 2 to 3 |
+| `cg_pred_release` | Release steps from levels 3, 2 and 1 (the last one to level 0) crossed with RAMP_INTERVAL 0 or above, PRED.HOLD 0, 1 and above, and a release while enabled, disabled or with PRED.ENTRY at 0 |
+| `cg_pred_enable` | MODE.PRED_EN coming in force at a boundary, enabled with every domain under its threshold or with one over it, and disabled with no level held, with a level held and with a held domain still over its threshold |
+| `cg_pred_beside` | A prediction level and a droop on the same domain, in each droop action, with the droop coming into a held prediction or the prediction into a held droop |
+| `cg_pred_thr` | Each rise episode (rise above 0 until it falls back) by threshold (0, 78, other, 1023) crossed with its peak (1 to 4, 5 to 29, 30 to 60 slots) and with whether it passed the threshold |
+| `cg_pred_shift` | The shifts in force at an entry, FAST 0, 1 to 3 and 4, SLOW 1, 2 to 7 and 8 |
+| `cg_pred_refused` | PRED_SHIFT writes refused with SLVERR by each rule (FAST above 4, SLOW 0, SLOW above 8, SLOW not above FAST), with both bytes, FAST alone or SLOW alone written |
+| `cg_pred_mask` | Mask starts by a dispatch rise of a core that used every slot, a stretch fall, both in one cycle and a locked ratio rise, at PRED_MASK 0 and above 0 |
+| `cg_pred_corner` | Over the threshold in the cycle the hold count expires, a mask start while masked, over with the entry below the held level, PRED_DISP written while a level is held, and a dispatch rise of a core that ran below its limit (no start) |
+
+Two bins are excluded because no rise can reach them: a rise episode at
+threshold 0 that stays at or below it, and one at threshold 1023 that passes
+it (the rise of 4 cores is at most 60 slots, 960 in 1/16 slot). A dispatch
+rise and a stretch fall in one cycle come only from a droop limit of 0,
+because a stretched core of the testbench's core model uses fewer slots than
+its limit, so `ind_pred_enable` programs level 3 of DROOP_DISP to 0 and a
+droop hold time of 1.
+
 Still to do for the feature: the telemetry counter array (now exactly 4,096
 bits) is on flops and is not yet mapped to a single-port macro; `make synth`,
 `make pnr` (for `kpc_droop_pred` and the units whose netlists changed),
 `make gate` and `make gate-smoke` have not been run on the new RTL; the
-predictor's cover points are not in the test plan's cover groups; and the CI
-time has not been measured with the feature.
+prediction cover groups have been measured over the prediction tests only,
+not in a full `make coverage`; and the CI time has not been measured with the
+feature.
 
 ## Known issues
 
@@ -402,8 +436,13 @@ missed target or a weakness found by a test, a probe or reasoning.
 - Droop prediction is not closed: the telemetry counter array is not yet
   on a single-port macro, and `make synth`, `make pnr`, `make gate` and
   `make gate-smoke` have not been run on the RTL with the predictor (see
-  Added after release 1.0). The predictor has no cover points in the test
-  plan's cover groups.
+  Added after release 1.0). The prediction cover groups have been measured
+  over the prediction tests only.
+- Several prediction cover bins are hit in one test only and only once or
+  twice: every entry and level in the throttle action, the quiet disable and
+  the collision of a dispatch rise with a stretch fall (`ind_pred_enable`),
+  and the raise from level 1 to 3 (`ind_pred_writes`). A change of those
+  tests' stimulus can leave the bins without a hit.
 - The droop depth target of prediction is met on the depth below the level
   at which the rail settles at full load (0.312 and 0.509 of the depth with
   prediction off). The total drop from the level before the step, which
