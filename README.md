@@ -64,8 +64,10 @@ testbench models.
   cycle from reset on. Thermal warn and trip with hysteresis,
   stuck and out-of-range sensor screening, filtered PROCHOT.
 - AXI4-Lite register file with requester IDs, partition firewall, shadowed
-  mode registers, timebase, 48-bit energy, residency counters and a level
-  interrupt. The C register header is `sw/kpc_regs.h`, checked against the
+  mode registers, timebase, 48-bit energy, 128 residency and event counters
+  in single-port RAM macros, and a level interrupt. The testbench simulates
+  the macros with models whose read data is valid only in the cycle after a
+  read. The C register header is `sw/kpc_regs.h`, checked against the
   register tables of the specification by `make test-header`.
 
 The interface specification is `doc/interface.rst`. The design review
@@ -208,26 +210,35 @@ the same tasks took up to ten times the CPU time.
 
 Cells, flops and area per unit from `make synth` at full size (ASAP7 cells,
 before placement). The "before" column is the design before the area work
-and the review fixes, the "after" column the design as it stands.
+and the review fixes, the "release" column release 1.0, and the "now"
+columns the present RTL, with droop prediction and the telemetry counters
+on RAM macros (run on the RTL of this commit, 2,242 s of synthesis).
 
-| Unit | Cells before | Cells after | Flops before | Flops after | Area after (um2) |
+| Unit | Cells before | Cells release | Cells now | Flops now | Area now (um2) |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| alloc | 79,650 | 74,907 | 10,717 | 9,982 | 9,811.2 |
-| cfg | 59,007 | 54,813 | 7,844 | 7,882 | 6,881.6 |
-| cur_lim | 24,070 | 39,310 | 2,653 | 3,170 | 4,918.0 |
-| droop_fe | 23,616 | 25,376 | 2,304 | 2,304 | 3,501.5 |
-| droop_resp | 12,428 | 12,780 | 1,074 | 1,074 | 1,537.6 |
-| dvfs_seq | 24,465 | 35,965 | 665 | 1,162 | 3,728.2 |
-| pi | 19,231 | 19,179 | 845 | 845 | 2,216.5 |
-| pwr_est | 88,081 | 78,859 | 14,067 | 14,228 | 11,473.7 |
-| ramp_lim | 12,242 | 10,616 | 976 | 976 | 1,332.7 |
-| telem | 14,273 | 14,733 | 2,489 | 2,489 | 2,138.4 |
-| therm | 12,212 | 13,867 | 1,764 | 1,796 | 1,753.9 |
-| kpc_ram_sp (wrapper) | 20,882 | 21,470 | 4,224 | 4,224 | 4,576.2 |
+| alloc | 79,650 | 74,907 | 76,080 | 9,982 | 9,930.7 |
+| cfg | 59,007 | 54,813 | 56,628 | 8,135 | 7,108.5 |
+| cur_lim | 24,070 | 39,310 | 39,818 | 3,170 | 4,986.6 |
+| droop_fe | 23,616 | 25,376 | 25,376 | 2,304 | 3,501.5 |
+| droop_pred | | | 20,671 | 1,472 | 2,563.0 |
+| droop_resp | 12,428 | 12,780 | 12,690 | 1,074 | 1,525.1 |
+| dvfs_seq | 24,465 | 35,965 | 35,965 | 1,162 | 3,728.2 |
+| pi | 19,231 | 19,179 | 19,087 | 845 | 2,206.7 |
+| pwr_est | 88,081 | 78,859 | 78,795 | 14,228 | 11,490.3 |
+| ramp_lim | 12,242 | 10,616 | 11,825 | 976 | 1,453.3 |
+| telem | 14,273 | 14,733 | 16,658 | 2,762 | 2,385.5 |
+| therm | 12,212 | 13,867 | 13,934 | 1,796 | 1,764.1 |
+| kpc_ram_sp (wrapper) | 20,882 | 21,470 | 4 | 0 | 2,205.4 |
 | kpc_rst_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
 | kpc_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
-| kpc_top (glue) | 72 | 77 | 0 | 0 | 7.4 |
-| **Total** | 390,233 | 401,956 | 49,626 | 50,136 | 53,878.5 |
+| kpc_top (glue) | 72 | 77 | 78 | 0 | 7.4 |
+| **Total** | 390,233 | 401,956 | 407,613 | 47,910 | 54,857.9 |
+
+The RAM wrapper now holds three macros, the sustained ring
+(`fakeram7_64x256`) and the telemetry counters (two `fakeram7_128x64` side
+by side, of which the counters use the lower 32 words, because the platform
+has no 32-word macro of 128 bits). Taking the counters off flops saved
+21,466 cells, about what the predictor added (20,671).
 
 The area cuts took 4,700 cells out of the allocator (a streamed search and one
 shared multiplier), 4,400 out of the configuration unit (byte strobes on the
@@ -249,8 +260,8 @@ sustained cap at the present voltage), about four times the architecture's estim
   read by the estimator every cycle.
 - The allocator's per-core claim, part and budget arrays (2,560 flops) and the
   four-lane core search that the 1,024-cycle allocation time needs.
-- The telemetry counter array of exactly 4,096 bits, which `kpc_ram_sp` maps
-  to flops because only arrays over 4,096 bits go to a macro (21,100 cells).
+- The predictor's per-core averages (1,472 flops) and the 4-input rise sums
+  and compares of each domain.
 
 ### Layout
 
