@@ -39,8 +39,15 @@ run_one() {
 export -f run_one
 export bin out
 
-# Start every listed test, at most $jobs at once
+# Start every listed test, at most $jobs at once, those with a cycle budget
+# of 500,000 or more first and the largest first, so that the longest runs
+# do not finish alone at the end
 grep -vE '^[[:space:]]*(#|$)' "$list" |
+  awk '{
+    budget = 0
+    if (match($0, /\+MAX_CYCLES=[0-9]+/)) budget = substr($0, RSTART + 12, RLENGTH - 12) + 0
+    printf "%d\t%06d\t%s\n", (budget >= 500000 ? budget : 0), NR, $0
+  }' | sort -t$'\t' -k1,1nr -k2,2n | cut -f3- |
   while read -r name seed args; do
     rm -f "$out/${name}_${seed}.result"
     printf '%s\0%s\0%s\0' "$name" "$seed" "${args:-}"
