@@ -46,6 +46,20 @@ for script in dv/unit/*/run.sh; do
   fi
   scripts+=("$script")
 done
+
+# Start the testbenches that take longest first, so that the cores are not
+# left idle while one long testbench finishes alone. Testbenches not named
+# here follow in name order.
+longest_first="cur_lim alloc droop_resp droop_path pred_traffic therm dvfs_seq droop_pred pwr_est pi"
+ordered=()
+for unit in $longest_first; do
+  for script in "${scripts[@]}"; do
+    [ "$script" = "dv/unit/$unit/run.sh" ] && ordered+=("$script")
+  done
+done
+for script in "${scripts[@]}"; do
+  [[ " $longest_first " == *" $(basename "$(dirname "$script")") "* ]] || ordered+=("$script")
+done
 if [ ${#scripts[@]} -eq 0 ]; then
   echo "run_unit_tests: FAILED, no unit testbench found"
   exit 1
@@ -53,7 +67,7 @@ fi
 for script in "${scripts[@]}"; do
   rm -f "$out/$(basename "$(dirname "$script")").result"
 done
-printf '%s\0' "${scripts[@]}" | xargs -0 -n 1 -P "$jobs" bash -c 'run_unit "$0"'
+printf '%s\0' "${ordered[@]}" | xargs -0 -n 1 -P "$jobs" bash -c 'run_unit "$0"'
 
 pass=0
 fail=0
