@@ -54,7 +54,7 @@ class ind_pred_model extends kpc_ref_model;
   // Figures
   longint unsigned cycles = 0, over_cycles = 0, level_cycles = 0, entries = 0, raises = 0, steps_down = 0;
   longint unsigned mask_starts = 0, masked_updates = 0, disp_starts = 0, stretch_starts = 0, ratio_starts = 0;
-  longint unsigned latencies = 0, prelimited = 0, disabled_over = 0, over_below_entry = 0;
+  longint unsigned latencies = 0, prelimited = 0, disabled_over = 0, over_below_entry = 0, moved_limits = 0;
   int max_rise = 0;
   int min_rise = 0;
   int unsigned max_latency = 0;
@@ -142,12 +142,18 @@ class ind_pred_model extends kpc_ref_model;
   endfunction
 
   // Pins of a domain against the waiting triggers
+  // The pins load the limit of the cycle before, so once the level register holds the entry a trigger
+  // waits for that limit, and a table write in the wait moves it. A level back at 0 keeps the last one.
   function void check_latency(const ref kpc_snap_t s);
     trigger_t keep[$];
     foreach (waiting[i]) begin
       trigger_t w = waiting[i];
       bit low = 1'b1;
       int unsigned edges = int'(s.cycle - w.edge0) - 1;
+      if (s.cycle >= w.edge0 + 5 && level_now[w.domain] > 0 && lim_now[w.domain] != w.limit) begin
+        moved_limits++;
+        w.limit = lim_now[w.domain];
+      end
       for (int c = 4 * w.domain; c < 4 * w.domain + 4; c++) if (s.core_out[c].dispatch > w.limit) low = 1'b0;
       if (low) begin
         latencies++;
@@ -336,8 +342,8 @@ class ind_pred_model extends kpc_ref_model;
              name, enables, enables_over, disables, disables_held, disables_over);
     $display("%s: entries per domain %0d %0d %0d %0d %0d %0d %0d %0d", name, dom_entries[0], dom_entries[1],
              dom_entries[2], dom_entries[3], dom_entries[4], dom_entries[5], dom_entries[6], dom_entries[7]);
-    $display("%s: %0d latencies measured, max %0d edges, bound %0d,%s, %0d entries already under the limit",
-             name, latencies, max_latency, LatencyBound, latency_report(), prelimited);
+    $display("%s: %0d latencies measured, max %0d edges, bound %0d,%s, %0d entries already under the limit, %0d limits moved in the wait",
+             name, latencies, max_latency, LatencyBound, latency_report(), prelimited, moved_limits);
   endfunction
 endclass
 

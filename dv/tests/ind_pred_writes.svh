@@ -7,6 +7,10 @@ class ind_pred_writes extends ind_pred_base;
   int unsigned held_writes = 0;
   bit running = 1'b0;
   logic [31:0] dom_pred[MaxDomains] = '{default: 32'h204E_0040};
+  int unsigned write_lead = 0;
+
+  localparam logic [31:0] TableLevel1At8 = 32'h0000_08A8;
+  localparam logic [31:0] TableLevel1At9 = 32'h0000_08A9;
 
   function new(kpc_env env);
     super.new(env, "ind_pred_writes");
@@ -72,6 +76,119 @@ class ind_pred_writes extends ind_pred_base;
     if (writes.exists(what)) writes[what]++;
     else writes[what] = 1;
     if (held) held_writes++;
+  endtask
+
+  // Step domain 0 from 1 to 15 slots from a rest reached the same way every time, and return the
+  // first cycle after the step with every pin of the domain at or below 9 and the highest pin then.
+  // With seen_at above 0, the level-1 limit is written from 8 to 9 so that the units see it from
+  // cycle step + seen_at, and seen returns the cycle they do.
+  task automatic table_step(int unsigned seen_at, output int first_low, output int unsigned low_pin,
+                            output longint unsigned seen);
+    longint unsigned step;
+    int low_at = -1;
+    int unsigned pin = 15;
+    longint unsigned seen_cycle = 0;
+
+    // Settle the averages from below, so that they rest at the same values
+    wr(RegPredDisp, TableLevel1At8);
+    load_step(0, 3, 0, 0, 0);
+    env.wait_cycles(400);
+    load_step(0, 3, 1, 1, 0);
+    env.wait_cycles(300);
+
+    // Step, and write the table while the pins are watched
+    @(negedge env.vif.clk);
+    step = env.vif.cycle;
+    load_step(0, 3, 1, 15, 0);
+    fork
+      begin
+        if (seen_at > 0) begin
+          while (env.vif.cycle + write_lead + 3 < step + seen_at) @(negedge env.vif.clk);
+          wr(RegPredDisp, TableLevel1At9);
+          seen_cycle = env.axi.last_write.hs_cycle + 3;
+        end
+      end
+      begin
+        for (int n = 0; n < 40 && low_at < 0; n++) begin
+          @(negedge env.vif.clk);
+          if (env.vif.core_out[0].dispatch <= 9 && env.vif.core_out[1].dispatch <= 9 &&
+              env.vif.core_out[2].dispatch <= 9 && env.vif.core_out[3].dispatch <= 9) begin
+            low_at = int'(env.vif.cycle - step);
+            pin = 0;
+            for (int c = 0; c < 4; c++) if (env.vif.core_out[c].dispatch > pin) pin = env.vif.core_out[c].dispatch;
+          end
+        end
+      end
+    join
+    load_step(0, 3, 15, 0, 0);
+    first_low = low_at;
+    low_pin = pin;
+    seen = (seen_cycle > step) ? seen_cycle - step : 0;
+  endtask
+
+  // Level-1 limit written from 8 to 9 around the cycle in which the level register takes level 1.
+  // The pins must take the limit of the cycle before them, the new one when the write is seen in
+  // that cycle.
+  task automatic table_at_entry();
+    int first_low;
+    int unsigned low_pin, hits = 0;
+    longint unsigned seen, moved;
+    int unsigned delay_max = env.axi.valid_delay_max;
+    int order = env.axi.write_order;
+
+    wr(RegPredShift, 32'h0000_0502);
+    wr(RegRampInterval, 6);
+    wr(dom_addr(0, DomPred), pred_word(40, 78, 1));
+
+    // Fix the write timing and measure the lead from a call to its handshake
+    env.axi.valid_delay_max = 0;
+    env.axi.write_order = 2;
+    for (int k = 0; k < 2; k++) begin
+      longint unsigned c0;
+      @(negedge env.vif.clk);
+      c0 = env.vif.cycle;
+      wr(RegPredDisp, TableLevel1At8);
+      check(k == 0 || env.axi.last_write.hs_cycle - c0 == write_lead,
+            $sformatf("write lead not repeatable: %0d then %0d cycles", write_lead,
+                      env.axi.last_write.hs_cycle - c0));
+      write_lead = int'(env.axi.last_write.hs_cycle - c0);
+    end
+
+    // Step without a write for the cycle at which the pins take the limit
+    table_step(0, first_low, low_pin, seen);
+    progress($sformatf("table write sweep: pins at %0d, %0d cycles after the step, write lead %0d cycles",
+                       low_pin, first_low, write_lead));
+    check(first_low > 4 && low_pin == 8, $sformatf("step without a write: pins at %0d, %0d cycles after the step",
+                                                   low_pin, first_low));
+    env.flush();
+    moved = pm.moved_limits;
+
+    // Sweep the write over the cycles around the entry
+    for (int offset = -2; offset <= 2 && first_low > 4; offset++) begin
+      int low_again;
+      table_step(first_low - 1 + offset, low_again, low_pin, seen);
+      progress($sformatf("table write seen %0d cycles after the step: pins at %0d, %0d cycles after the step",
+                         seen, low_pin, low_again));
+      if (low_again < 0 || seen == 0) begin
+        check(1'b0, $sformatf("table write sweep offset %0d: no pin low or no write", offset));
+        continue;
+      end
+      if (seen == longint'(low_again - 1)) hits++;
+      check(low_pin == ((seen <= longint'(low_again - 1)) ? 9 : 8),
+            $sformatf("table write seen %0d cycles after the step: pins at %0d %0d cycles after it", seen, low_pin,
+                      low_again));
+      env.wait_cycles(100);
+    end
+    env.axi.valid_delay_max = delay_max;
+    env.axi.write_order = order;
+    load_step(0, 3, 1, 1, 0);
+    env.wait_cycles(700);
+    wr(RegPredDisp, 32'h0000_08AC);
+    env.flush();
+    progress($sformatf("%0d table writes seen in the cycle the level register took the entry, %0d limits moved in the model",
+                       hits, pm.moved_limits - moved));
+    check(hits > 0, "no table write seen in the cycle the level register took the entry");
+    check(pm.moved_limits > moved, "the model saw no limit move while a trigger waited");
   endtask
 
   // Forced droops on random cores, so that stretch falls start masks
@@ -180,6 +297,8 @@ class ind_pred_writes extends ind_pred_base;
     env.flush();
     progress($sformatf("%0d raises of a held level", pm.raises));
     check(pm.raises >= 3, $sformatf("only %0d raises of a held level", pm.raises));
+
+    table_at_entry();
 
     progress($sformatf("%0d domain-cycles over the threshold with the entry below the held level", pm.over_below_entry));
     check(pm.over_below_entry > 0, "no domain was over its threshold with its entry below the held level");
