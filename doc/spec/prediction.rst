@@ -61,7 +61,9 @@ Dispatch limit at the core pins                4
 The dispatch pins therefore show the prediction limit 4 edges after the edge
 that samples the slot count which takes ``R`` over the threshold, within the
 bound of 5. The pin value is the prediction limit provided no other limit of
-``kpc_ramp_lim`` is lower.
+``kpc_ramp_lim`` is lower. If PRED_DISP is written while the level rises,
+the pins take the table entry that the ramp limiter sees in the cycle
+before, which may be the new one.
 
 Averages
 --------
