@@ -208,3 +208,23 @@ cores. It passed in 5,351 s and 9,782 CPU-seconds, with the test stage
 at 4,740 CPU-seconds against 2,219 on the idle machine, so both runs slowed
 each other. That figure is over the aim of 60 minutes, and no undisturbed
 2-core run has been made since.
+
+Order of the jobs
+-----------------
+
+With droop prediction the test stage holds about 170 top-level runs and 10
+unit testbenches. Both runners now start the longest jobs first, so that the
+cores are not left waiting on one long job at the end of a stage. The
+top-level runner starts the runs with a cycle budget of 500,000 or more,
+largest first, and then the rest in list order, and still reports every
+verdict in list order. The unit runner starts the current-limit, allocator,
+droop-response and droop-path testbenches first, whose builds take longest.
+Neither change alters what a run does or checks.
+
+Running the proofs, the elaboration and the mutants beside the tests, in one
+``.ci/run`` with stages in the background, was also written and tried on 2
+cores. Each stage kept its CPU time, and the proofs passed beside the tests,
+but neither of the two timing runs finished on the shared machine, and on 8
+cores that order would run about 32 compilers and proof tasks at once,
+whose memory peak was not measured against the 24 GB of the machine. It was
+not kept.
