@@ -26,6 +26,9 @@ echo "alloc: behind the sustained current limit"
 bash "$root/dv/scripts/unit_tb.sh" alloc_sust "$out/sust" "${SEEDS:-1 7 42}" \
   "$root/rtl/kpc_pkg.sv" \
   "$root/rtl/kpc_ram_sp.sv" \
+  "$root/dv/tb/macros/fakeram7_model.sv" \
+  "$root/dv/tb/macros/fakeram7_64x256.sv" \
+  "$root/dv/tb/macros/fakeram7_128x64.sv" \
   "$root/rtl/kpc_div.sv" \
   "$root/rtl/kpc_cur_lim_sust.sv" \
   "${sources[@]:1:5}" \

@@ -7,6 +7,7 @@ exec bash "$root/dv/scripts/unit_tb.sh" droop_path "${1:-$root/build/unit/droop_
   "$root/rtl/kpc_droop_fe.sv" \
   "$root/rtl/kpc_droop_resp.sv" \
   "$root/rtl/kpc_ramp_lim.sv" \
+  "$root/dv/common/kpc_bench_pkg.sv" \
   "$root/dv/unit/droop_resp/droop_resp_tb_pkg.sv" \
   "$here/droop_path_tb_pkg.sv" \
   "$here/tb_droop_path.sv"
