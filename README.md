@@ -176,7 +176,7 @@ reset timebase unless the test says otherwise.
 | Branch coverage | 90% | 98.5% (1,018 of 1,033), every unit 95.8% or more | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes, measured before the prediction cover groups were added. Of the 115 bins of the prediction cover groups, 113 hit, 2 excluded (threshold compares that no rise can reach) and 0 holes over the 17 runs of the `ind_pred_` and `pred_target_` tests of the test list alone | `make coverage`; the prediction bins by `dv/scripts/coverage_report.py` on the runs of those 17 tests |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +464.2 ps worst setup slack, 0 of 86,722 endpoints violating (rail check voltage to the sustained limit power), 401,956 cells (-274.8 ps before the socket check registered the platform limit) | `make synth` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +578.1 ps worst setup slack, 0 of 86,638 endpoints violating (rail check voltage to the sustained limit power), 407,613 cells with the predictor and the counters on macros (+464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
 clean clone of the release with an empty HOME and `CI=true`, pinned to 2 cores
@@ -266,10 +266,11 @@ sustained cap at the present voltage), about four times the architecture's estim
 ### Layout
 
 The whole top at its smallest legal size (2 cores, 1 domain, 1 partition, 1
-event, `syn/kpc_top_pnr.sv`) synthesizes to about 141,000 cells, far beyond
-the 30,000 cells that the flow routes in an hour here, so `make pnr` lays
-out each of its 17 units on its own from one config and one SDC, several at
-a time. The configuration unit and the current limiter are thin and are laid
+event, `syn/kpc_top_pnr.sv`) synthesizes to about 124,000 cells (141,000
+at release 1.0, with the counters on flops), far beyond the 30,000 cells
+that the flow routes in an hour here, so `make pnr` lays out each of its 18
+units (17 at release 1.0) on its own from one config and one SDC, several
+at a time. The configuration unit and the current limiter are thin and are laid
 out as their parts. Setup checks carry 50 ps of clock uncertainty and hold
 checks 20 ps, since hold compares an edge with itself and jitter drops out.
 Hold is repaired to a 5 ps margin. A combinational unit (`kpc_cfg_decode`)
@@ -332,20 +333,63 @@ its netlist and no other. `make pnr-netlists` runs this synthesis alone. The
 SHA-256 of each netlist is written to the unit's check log and, with its
 cells and synthesis time, to `pnr/netlists/summary.txt` in the build folder.
 
-Every reduced-size row above was laid out from its unit's netlist of the
-release: the SHA-256 in each unit's check log equals that of
-`make pnr-netlists` on the release commit. `kpc_droop_pred`, added after the
-release, is in the unit list of `make pnr` but has not been laid out, and
-the units whose netlists it changed have not been laid out again. The units were laid out in several
-batches of separate `make pnr` runs with `KPC_PNR_UNITS`, 2 or 3 threads
-each. A detailed route of one of the four largest units takes 6 to 12 GB
-(`kpc_pwr_est` peaked at 12.6 GB), so at most three of them can route at
-once on this 24 GB machine. An earlier route of `kpc_pwr_est` was stopped
-by the memory killer with six routes at once, and one of `kpc_telem` was
-stopped for time in its fourth detailed-routing pass. Both were laid out
-again from the present netlists and pass.
+The rows above are the layouts of release 1.0, each laid out from its
+unit's netlist of the release (the SHA-256 in each unit's check log equals
+that of `make pnr-netlists` on the release commit). The units were laid out
+in several batches of separate `make pnr` runs with `KPC_PNR_UNITS`, 2 or 3
+threads each. A detailed route of one of the four largest units takes 6 to
+12 GB (`kpc_pwr_est` peaked at 12.6 GB), so at most three of them can route
+at once on this 24 GB machine.
 
-The reduced top's synthesized netlist of the present RTL (142,104 cells)
+Droop prediction changed the netlists of most units: the predictor is new,
+the ramp limiter and the configuration parts gained its limit and registers,
+the telemetry unit its counters, and the wider global register struct
+renumbers the port bits of every unit that takes it. The telemetry counters
+then moved to two macros and the sustained ring reads its leaving word in
+every update cycle. The table below gives the layouts of the present RTL,
+each from the netlist that `make pnr-netlists` gives on this commit (the
+SHA-256 compared unit by unit). The telemetry counter array is 4,096 bits at
+every size, so the reduced layout of `kpc_telem` places both
+`fakeram7_128x64` macros with the same halo and power grid as the ring
+macro and times the paths into and out of each at both corners.
+`syn/pnr_unit.sh` fails a layout in which a RAM macro of the netlist is not
+placed and timed.
+
+| Unit | Size | Cells synthesized | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
+| --- | --- | ---: | ---: | --- | --- | --- |
+| kpc_telem | reduced | 2,771 | 3,714 and 2 macros | +1202.92 / +19.92 | +1607.27 / +3.27 | pass |
+| kpc_cur_lim_sust | reduced | 20,122 | 20,918 | +412.75 / +36.70 | +1239.69 / +8.71 | pass |
+| kpc_cfg_tables | reduced | 17,767 | 23,537 | +546.51 / +32.54 | +998.06 / +27.11 | pass |
+| kpc_dvfs_seq | reduced | 6,660 | 7,800 | +361.15 / +30.53 | +1055.02 / +18.32 | pass |
+| kpc_pi | reduced | 5,881 | 6,456 | +366.11 / +33.91 | +1224.34 / +23.13 | pass |
+| kpc_cfg_regs | reduced | 5,674 | 7,898 | +766.62 / +29.52 | +1136.65 / +11.36 | pass |
+| kpc_cfg_read | reduced | 1,974 | 3,390 | +596.60 / +36.47 | +1012.73 / +27.00 | pass |
+| kpc_therm | reduced | 1,603 | 2,123 | +1175.30 / +25.14 | +1593.76 / +10.88 | pass |
+| kpc_droop_resp | reduced | 1,165 | 1,564 | +842.90 / +45.97 | +1376.44 / +17.93 | pass |
+| kpc_droop_pred | reduced | 1,525 | 1,804 | +886.65 / +17.81 | +1374.87 / +23.89 | pass |
+| kpc_ramp_lim | reduced | 941 | 1,172 | +855.89 / +41.63 | +1450.93 / +24.39 | pass |
+| kpc_cfg_decode | reduced | 139 | 210 | +965.99 / +120.75 | +1236.35 / +73.70 | pass |
+| kpc_cur_lim_sust | full | 18,676 | 21,774 and the macro | +439.30 / +41.38 | +1246.86 / +8.82 | pass |
+
+In the full-size layout of the sustained-limit unit the worst paths of the
+macro are +1068.85 ps of setup from its read port and +96.22 ps of hold into
+it at WC, and +1696.96 ps and +8.82 ps at BC. In the telemetry unit they are
++1533.16 ps and +97.25 ps at WC, and +1908.10 ps and +3.27 ps at BC, over
+both macros. The memory killer stopped the first full-size sustained-limit
+route and the first `kpc_cfg_tables` route, with six routes and testbench
+builds at once. Each was run again from its netlist by the unit layout
+script in the same folder (the flow started again from its first step),
+and the full-size run's macro check is the unit script's.
+
+`kpc_alloc` and `kpc_pwr_est` were not laid out again. The netlist of
+`kpc_pwr_est` has the same 25,276 cells as at the release and differs only
+in port widths and bit indices (162 lines of difference), and that of
+`kpc_alloc` has 18,197 cells against 18,283, because synthesis mapped its
+logic differently. Each takes 2 to 3 hours and 8 to 13 GB to route, which
+did not fit beside the other routes. `kpc_cfg_axi`, `kpc_cur_lim_rail`,
+`kpc_cur_lim_sock` and `kpc_droop_fe` have the netlists of the release.
+
+The reduced top's synthesized netlist of release 1.0 (142,104 cells)
 passes `make gate` (0 cycles with an unknown control output in the 200
 cycles after a reset from X), `make gate-smoke` (identification and register
 reads, stretch level 3 within 3 cycles of the droop code, dispatch held at
@@ -356,6 +400,13 @@ limiting its dispatch to 3 and that of core 1 to 11 by propagation within 4
 edges, and the paced release at edges 67, 131 and 195 as expected, 0 cycles
 with an unknown control output in 40,330), in 68 s, 83 s and 5,112 s of
 simulation.
+
+The netlist of the present RTL (124,384 cells, with the predictor and the
+counters on the two macros, which Icarus simulates with the macro models
+that give X read data outside the cycle after a read) passes `make gate`
+(0 cycles with an unknown control output) and `make gate-smoke` (the same
+checks) in 45 s and 58 s of simulation. `make gate-throttle` was not run on
+it.
 
 ## Release status
 
@@ -435,24 +486,24 @@ because a stretched core of the testbench's core model uses fewer slots than
 its limit, so `ind_pred_enable` programs level 3 of DROOP_DISP to 0 and a
 droop hold time of 1.
 
-Still to do for the feature: the telemetry counter array (now exactly 4,096
-bits) is on flops and is not yet mapped to a single-port macro; `make synth`,
-`make pnr` (for `kpc_droop_pred` and the units whose netlists changed),
-`make gate` and `make gate-smoke` have not been run on the new RTL; the
-prediction cover groups have been measured over the prediction tests only,
-not in a full `make coverage`; and the CI time has not been measured with the
-feature.
+The closure of the feature on this commit: the telemetry counter array is
+on two single-port macros with no write mask, simulated from macro models
+(Telemetry and interrupts in the specification); `make synth` passes at full
+size (see Area); `make pnr` passes for the predictor and for every unit
+whose netlist changed, except `kpc_alloc` and `kpc_pwr_est` (see Layout);
+`make gate` and `make gate-smoke` pass on the new netlist; the prediction
+cover groups are in the test plan; and the mutant table has the predictor's
+three rows.
 
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-- Droop prediction is not closed: the telemetry counter array is not yet
-  on a single-port macro, and `make synth`, `make pnr`, `make gate` and
-  `make gate-smoke` have not been run on the RTL with the predictor (see
-  Added after release 1.0). The prediction cover groups have been measured
-  over the prediction tests only.
+- Droop prediction is not closed: `kpc_alloc` and `kpc_pwr_est`, whose
+  netlists changed with the wider global register struct, have not been
+  laid out again (see Layout), and the CI time with the feature is over its
+  aims (see below).
 - Several prediction cover bins are hit in one test only and only once or
   twice: every entry and level in the throttle action, the quiet disable and
   the collision of a dispatch rise with a stretch fall (`ind_pred_enable`),
@@ -527,13 +578,15 @@ missed target or a weakness found by a test, a probe or reasoning.
 - The design is 401,956 cells, about four times the architecture's estimate
   of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work
   was offset by the review fixes; see Area.
-- The telemetry counter array (exactly 4,096 bits) is on flops at every size,
-  about 21,000 cells, because `kpc_ram_sp` maps only arrays over 4,096 bits
-  to a macro.
-- The mutant table has 30 rows in use. M10 left it because it does not
+- The telemetry counters use two `fakeram7_128x64` macros, 32 of 128 words
+  each, so three quarters of their 16,384 bits are unused. The platform has
+  no 32-word macro of 128 bits, and one 64-bit macro would need a counter
+  update that handles two counters a word.
+- The mutant table has 33 rows in use. M10 left it because it does not
   build, and M11 and M13 because their lines are gone from the
   sustained-limit and thermal units. Two later draws added M32 (current
-  limits) and M33 (thermal unit) to bring it back to 30.
+  limits) and M33 (thermal unit) to bring it back to 30, and the predictor's
+  draw added M34 to M36.
 - `.ci/run` pinned to 2 cores took 5,351 s on the release commit, over the
   aim of 60 minutes. The run shared the machine with a second CI run, and
   its stages took about twice their CPU time on the idle machine, so an idle
