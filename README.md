@@ -107,7 +107,7 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `kpc_top`, docutils on `doc/` |
-| `make test` | The header check, 10 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
+| `make test` | The header check, 11 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the line, branch and cover-group data of the runs of `make test` (rerunning only runs whose data are stale), reports per file, per unit and in total, and fails below 90% or on a cover bin with no hit that `dv/coverage/exclusions.txt` does not list with a reason. Report in `build/coverage/report.txt` |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst`, then the same properties as SVA in Verilator |
@@ -172,10 +172,10 @@ reset timebase unless the test says otherwise.
 | PROCHOT during a raise, silent regulator | floor reached | 159 cycles (bound from the specification 315) | `make test-top` (`slow_floor_silent_vr`) |
 | Voltage never below the V/F minimum | every cycle | 0 violations, monitor armed in every cycle including table changes between disable and enable | `make test-top` (`slow_dvfs_storm`, `slow_vf_reenable`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
-| Line coverage | 90% | 99.5% (654 of 657 points), every unit 95% or more, 29 points excluded with reasons | `make coverage` |
-| Branch coverage | 90% | 98.5% (1,018 of 1,033), every unit 95.8% or more | `make coverage` |
-| Test plan cover bins | every bin hit or excluded with a reason | 171 of 178 hit, 7 excluded (OKAY answers that the firewall rules out, same-to-same action changes), 0 holes, measured before the prediction cover groups were added. Of the 115 bins of the prediction cover groups, 113 hit, 2 excluded (threshold compares that no rise can reach) and 0 holes over the 17 runs of the `ind_pred_` and `pred_target_` tests of the test list alone | `make coverage`; the prediction bins by `dv/scripts/coverage_report.py` on the runs of those 17 tests |
-| Mutants | every row killed, proved equivalent or waived (at most 2) | 30 rows: 27 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
+| Line coverage | 90% | 99.6% (690 of 693 points), 29 points excluded with reasons | `make coverage` |
+| Branch coverage | 90% | 98.6% (1,036 of 1,051) | `make coverage` |
+| Test plan cover bins | every bin hit or excluded with a reason | 284 of 293 hit, 9 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached), 0 holes, the prediction groups included | `make coverage` |
+| Mutants | every row killed, proved equivalent or waived (at most 2) | 33 rows: 30 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +578.1 ps worst setup slack, 0 of 86,638 endpoints violating (rail check voltage to the sustained limit power), 407,613 cells with the predictor and the counters on macros (+464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
@@ -189,6 +189,17 @@ runs on the idle machine (test 4,740 against 2,219 CPU-seconds), so the
 figure overstates an idle 2-core machine. That second run passed in 3,435 s
 and 12,286 CPU-seconds on 6 cores (test to 1,644 s, formal to 2,147 s,
 mutants to 3,435 s, 36 mutant rows).
+
+The final commit of the predictor's closure was run on the idle 8-core
+machine from a clean clone (empty HOME, `CI=true`) without a pin. Lint took
+17 s and `make test` finished at 906 s (4,955 CPU-seconds, 10 unit
+testbenches and 160 top-level runs passed, 4 known failures), `make elab` at
+925 s. `make coverage` then failed, because no simulation elaborated the
+flop branch of the RAM wrapper. The RAM wrapper's unit testbench was added,
+and in that clone `make coverage` passed in 126 s, and `make formal` (397 s)
+and `make mutants` (1,031 s, 33 rows: 30 killed, 2 proved equivalent, 1 waived, 0 survivors) were run by hand, 4 jobs each, side by side. No
+complete `.ci/run` of the final commit has been made, so its time is
+estimated at about 35 minutes on 8 cores, over the 30-minute aim.
 
 ### Formal
 
@@ -588,10 +599,11 @@ missed target or a weakness found by a test, a probe or reasoning.
   limits) and M33 (thermal unit) to bring it back to 30, and the predictor's
   draw added M34 to M36.
 - `.ci/run` pinned to 2 cores took 5,351 s on the release commit, over the
-  aim of 60 minutes. The run shared the machine with a second CI run, and
-  its stages took about twice their CPU time on the idle machine, so an idle
-  2-core machine should need less, but no undisturbed 2-core run has been
-  made, and no build time has been cut since.
+  aim of 60 minutes, while a second CI run shared the machine. With droop
+  prediction the test stage alone took 906 s and 4,955 CPU-seconds on the
+  idle 8-core machine, so the whole run is over the 30-minute aim on 8 cores
+  and, at about 7,000 CPU-seconds, over the 60-minute aim on 2 cores. The
+  test runners now start the longest jobs first; no build time has been cut.
 - Mutant M21 is waived (reason in `dv/mutants/waivers.txt`). It is
   equivalent in Verilator only, because Verilator maps an out-of-range write
   onto element 0. M15 is proved equivalent at 4 partitions by 4 cores, where
