@@ -7,4 +7,5 @@ exec bash "$root/dv/scripts/unit_tb.sh" ram_sp "${1:-$root/build/unit/ram_sp}" "
   "$root/dv/tb/macros/fakeram7_model.sv" \
   "$root/dv/tb/macros/fakeram7_64x256.sv" \
   "$root/dv/tb/macros/fakeram7_128x64.sv" \
+  "$here/ram_sp_check.sv" \
   "$here/tb_ram_sp.sv"
