@@ -729,9 +729,12 @@ Property simulation
 
 Each proof's properties are repeated as concurrent SVA in a Verilator
 testbench in ``dv/formal/sim``, with the harness's trackers and models
-rewritten as testbench logic. The testbenches drive random stimulus that
-keeps to the proof constraints and count the events they exercise, and each
-fails if too few occur.
+rewritten as testbench logic. The prediction testbench is the exception for
+the rules model of task ``rules``: it includes the harness's own
+``dv/formal/kpc_droop_pred_rules.svh``, so the proof and the simulation
+check one model. The testbenches drive random stimulus that keeps to the
+proof constraints and count the events they exercise, and each fails if too
+few occur.
 
 .. list-table::
    :header-rows: 1

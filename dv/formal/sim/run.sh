@@ -26,7 +26,7 @@ for entry in "${benches[@]}"; do
   done
   echo "sim: build $bench"
   if ! verilator -f "$root/dv/scripts/verilator_sim.f" -j "${SIM_BUILD_JOBS:-4}" \
-    -Mdir "$out/$bench" -o V$bench --top-module "$bench" \
+    +incdir+"$root/dv/formal" -Mdir "$out/$bench" -o V$bench --top-module "$bench" \
     "${sources[@]}" "$here/$bench.sv" >"$out/$bench.build.log" 2>&1; then
     tail -n 20 "$out/$bench.build.log"
     echo "sim: $bench does not build"
