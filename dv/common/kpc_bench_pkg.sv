@@ -3,14 +3,14 @@
 package kpc_bench_pkg;
   import kpc_pkg::*;
 
-  // One domain of the given number of cores, as the property testbenches build it
-  function automatic kpc_cfg_t domain_cfg(int unsigned cores);
+  // One domain of the given numbers of cores and partitions
+  function automatic kpc_cfg_t domain_cfg(int unsigned cores, int unsigned parts = 1);
     kpc_cfg_t cfg;
     cfg = '{
         NumCores: cores,
         NumDomains: 1,
         CoresPerDomain: cores,
-        NumParts: 1,
+        NumParts: parts,
         NumEvents: 16,
         NumTaps: 63,
         NumSensors: 1,

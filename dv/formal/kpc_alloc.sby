@@ -21,11 +21,11 @@ cover: depth 30
 smtbmc yices
 
 [script]
-phases: read_slang -D KPC_FV_PHASES kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
-serial: read_slang -D KPC_FV_SERIAL kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
-surplus: read_slang -D KPC_FV_SURPLUS kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
-prove: read_slang -D KPC_FV_PARTITION kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
-cover: read_slang kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+phases: read_slang -D KPC_FV_PHASES kpc_pkg.sv kpc_bench_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+serial: read_slang -D KPC_FV_SERIAL kpc_pkg.sv kpc_bench_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+surplus: read_slang -D KPC_FV_SURPLUS kpc_pkg.sv kpc_bench_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+prove: read_slang -D KPC_FV_PARTITION kpc_pkg.sv kpc_bench_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
+cover: read_slang kpc_pkg.sv kpc_bench_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv
 prep -top kpc_alloc_fv
 # Replace the search, core and domain stages by their contracts
 cutpoint -blackbox
@@ -37,6 +37,7 @@ opt_clean
 ../../rtl/kpc_pkg.sv
 ../../rtl/kpc_alloc_claim.sv
 ../../rtl/kpc_alloc.sv
+../common/kpc_bench_pkg.sv
 kpc_alloc_search_stub.sv
 kpc_alloc_core_stub.sv
 kpc_alloc_dom_stub.sv

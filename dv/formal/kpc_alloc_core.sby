@@ -12,10 +12,11 @@ cover: depth 130
 smtbmc bitwuzla
 
 [script]
-read_slang kpc_pkg.sv kpc_alloc_core.sv kpc_alloc_core_fv.sv --top kpc_alloc_core_fv
+read_slang kpc_pkg.sv kpc_bench_pkg.sv kpc_alloc_core.sv kpc_alloc_core_fv.sv --top kpc_alloc_core_fv
 prep -top kpc_alloc_core_fv
 
 [files]
 ../../rtl/kpc_pkg.sv
 ../../rtl/kpc_alloc_core.sv
+../common/kpc_bench_pkg.sv
 kpc_alloc_core_fv.sv

@@ -2,6 +2,7 @@
 
 module kpc_alloc_core_fv
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 #(
     parameter int unsigned NumPart = 2,
     parameter int unsigned NumCore = 2
@@ -19,21 +20,7 @@ module kpc_alloc_core_fv
     input mul_prod_t               mul_p_i
 );
 
-  localparam kpc_cfg_t Cfg = '{
-      NumCores: NumCore,
-      NumDomains: 1,
-      CoresPerDomain: NumCore,
-      NumParts: NumPart,
-      NumEvents: 16,
-      NumTaps: 63,
-      NumSensors: 1,
-      BootRatio: 20,
-      WindowCycles: 400,
-      PeriodWindows: 100,
-      BucketWindows: 1000,
-      DispatchReset: 15,
-      RingDepth: 64
-  };
+  localparam kpc_cfg_t Cfg = domain_cfg(NumCore, NumPart);
   localparam int unsigned SumW = PwrW + 2;
   localparam int unsigned PartW = (NumPart > 1) ? $clog2(NumPart) : 1;
 

@@ -12,7 +12,7 @@ cover: depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang kpc_pkg.sv kpc_alloc_dom.sv kpc_alloc_dom_fv.sv --top kpc_alloc_dom_fv
+read_slang kpc_pkg.sv kpc_bench_pkg.sv kpc_alloc_dom.sv kpc_alloc_dom_fv.sv --top kpc_alloc_dom_fv
 prep -top kpc_alloc_dom_fv
 # Free every product: the cap must hold whatever the multipliers return
 cutpoint t:$mul
@@ -21,4 +21,5 @@ opt_clean
 [files]
 ../../rtl/kpc_pkg.sv
 ../../rtl/kpc_alloc_dom.sv
+../common/kpc_bench_pkg.sv
 kpc_alloc_dom_fv.sv

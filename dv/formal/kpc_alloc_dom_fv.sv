@@ -2,6 +2,7 @@
 
 module kpc_alloc_dom_fv
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 #(
     parameter int unsigned NumCore = 2
 ) (
@@ -15,21 +16,7 @@ module kpc_alloc_dom_fv
     input pwr_t                    sust_i
 );
 
-  localparam kpc_cfg_t Cfg = '{
-      NumCores: NumCore,
-      NumDomains: 1,
-      CoresPerDomain: NumCore,
-      NumParts: 2,
-      NumEvents: 16,
-      NumTaps: 63,
-      NumSensors: 1,
-      BootRatio: 20,
-      WindowCycles: 400,
-      PeriodWindows: 100,
-      BucketWindows: 1000,
-      DispatchReset: 15,
-      RingDepth: 64
-  };
+  localparam kpc_cfg_t Cfg = domain_cfg(NumCore, 2);
 
   logic                    done;
   pwr_core_t [NumCore-1:0] budget;

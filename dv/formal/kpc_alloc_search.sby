@@ -12,10 +12,11 @@ cover: depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang kpc_pkg.sv kpc_alloc_search.sv kpc_alloc_search_fv.sv --top kpc_alloc_search_fv
+read_slang kpc_pkg.sv kpc_bench_pkg.sv kpc_alloc_search.sv kpc_alloc_search_fv.sv --top kpc_alloc_search_fv
 prep -top kpc_alloc_search_fv
 
 [files]
 ../../rtl/kpc_pkg.sv
 ../../rtl/kpc_alloc_search.sv
+../common/kpc_bench_pkg.sv
 kpc_alloc_search_fv.sv

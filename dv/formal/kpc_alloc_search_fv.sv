@@ -2,6 +2,7 @@
 
 module kpc_alloc_search_fv
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 #(
     parameter int unsigned NumPart = 2
 ) (
@@ -18,21 +19,7 @@ module kpc_alloc_search_fv
     input mul_prod_t                  mul_p_i
 );
 
-  localparam kpc_cfg_t Cfg = '{
-      NumCores: 2,
-      NumDomains: 1,
-      CoresPerDomain: 2,
-      NumParts: NumPart,
-      NumEvents: 16,
-      NumTaps: 63,
-      NumSensors: 1,
-      BootRatio: 20,
-      WindowCycles: 400,
-      PeriodWindows: 100,
-      BucketWindows: 1000,
-      DispatchReset: 15,
-      RingDepth: 64
-  };
+  localparam kpc_cfg_t Cfg = domain_cfg(2, NumPart);
   localparam int unsigned SumW = PwrW + 2;
 
   logic        done;

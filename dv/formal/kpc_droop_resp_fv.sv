@@ -2,6 +2,7 @@
 
 module kpc_droop_resp_fv
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 #(
     parameter int unsigned NumCore = 4,
     parameter int unsigned HoldMax = 7
@@ -17,21 +18,7 @@ module kpc_droop_resp_fv
     input level_t     [  NumCore-1:0]            req_level_i
 );
 
-  localparam kpc_cfg_t Cfg = '{
-      NumCores: NumCore,
-      NumDomains: 1,
-      CoresPerDomain: NumCore,
-      NumParts: 1,
-      NumEvents: 16,
-      NumTaps: 63,
-      NumSensors: 1,
-      BootRatio: 20,
-      WindowCycles: 400,
-      PeriodWindows: 100,
-      BucketWindows: 1000,
-      DispatchReset: 15,
-      RingDepth: 64
-  };
+  localparam kpc_cfg_t Cfg = domain_cfg(NumCore);
 
   glob_regs_t               glob;
   dom_regs_t                dom;

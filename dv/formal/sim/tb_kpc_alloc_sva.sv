@@ -2,6 +2,7 @@
 
 module tb_kpc_alloc_sva;
   import kpc_pkg::*;
+  import kpc_bench_pkg::*;
 
   localparam int unsigned NumPart = 2;
   localparam int unsigned NumCore = 2;
@@ -9,21 +10,7 @@ module tb_kpc_alloc_sva;
   localparam int unsigned BoundCycles = 2000;
   localparam logic [3:0] StDomain = 4'd11;
 
-  localparam kpc_cfg_t Cfg = '{
-      NumCores: NumCore,
-      NumDomains: 1,
-      CoresPerDomain: NumCore,
-      NumParts: NumPart,
-      NumEvents: 16,
-      NumTaps: 63,
-      NumSensors: 1,
-      BootRatio: 20,
-      WindowCycles: 400,
-      PeriodWindows: 100,
-      BucketWindows: 1000,
-      DispatchReset: 15,
-      RingDepth: 64
-  };
+  localparam kpc_cfg_t Cfg = domain_cfg(NumCore, NumPart);
 
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
