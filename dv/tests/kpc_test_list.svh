@@ -16,6 +16,7 @@
 `KPC_INCLUDED_TEST(kpc_droop_vtrans_test)
 `KPC_INCLUDED_TEST(kpc_droop_ftrans_test)
 `KPC_INCLUDED_TEST(kpc_droop_reset_regs_test)
+`KPC_TEST(kpc_droop_ring)
 `KPC_TEST_FILE(slow_common)
 `KPC_TEST(slow_dvfs_storm)
 `KPC_TEST(slow_floor_silent_vr)
