@@ -380,6 +380,8 @@ placed and timed.
 | kpc_droop_pred | reduced | 1,525 | 1,804 | +886.65 / +17.81 | +1374.87 / +23.89 | pass |
 | kpc_ramp_lim | reduced | 941 | 1,172 | +855.89 / +41.63 | +1450.93 / +24.39 | pass |
 | kpc_cfg_decode | reduced | 139 | 210 | +965.99 / +120.75 | +1236.35 / +73.70 | pass |
+| kpc_pwr_est | reduced | 25,276 | 29,923 | +774.84 / +46.97 | +1587.31 / +6.84 | pass |
+| kpc_alloc | reduced | 18,197 | 22,068 | +364.00 / +20.05 | +1245.06 / +3.12 | pass |
 | kpc_cur_lim_sust | full | 18,676 | 21,774 and the macro | +439.30 / +41.38 | +1246.86 / +8.82 | pass |
 
 In the full-size layout of the sustained-limit unit the worst paths of the
@@ -392,12 +394,13 @@ builds at once. Each was run again from its netlist by the unit layout
 script in the same folder (the flow started again from its first step),
 and the full-size run's macro check is the unit script's.
 
-`kpc_alloc` and `kpc_pwr_est` were not laid out again. The netlist of
-`kpc_pwr_est` has the same 25,276 cells as at the release and differs only
-in port widths and bit indices (162 lines of difference), and that of
-`kpc_alloc` has 18,197 cells against 18,283, because synthesis mapped its
-logic differently. Each takes 2 to 3 hours and 8 to 13 GB to route, which
-did not fit beside the other routes. `kpc_cfg_axi`, `kpc_cur_lim_rail`,
+`kpc_pwr_est` and `kpc_alloc` were laid out together in one `make pnr`
+run with `KPC_PNR_UNITS`, 3 threads each, and nothing else large on the
+machine. Their flows took 56 and 44 minutes, and their detailed routes
+peaked at 13.2 GB and 6.5 GB. The netlist of `kpc_pwr_est` has the same
+25,276 cells as at the release and differs only in port widths and bit
+indices. That of `kpc_alloc` has 18,197 cells against 18,283, because
+synthesis mapped its logic differently. `kpc_cfg_axi`, `kpc_cur_lim_rail`,
 `kpc_cur_lim_sock` and `kpc_droop_fe` have the netlists of the release.
 
 The reduced top's synthesized netlist of release 1.0 (142,104 cells)
@@ -416,8 +419,11 @@ The netlist of the present RTL (124,384 cells, with the predictor and the
 counters on the two macros, which Icarus simulates with the macro models
 that give X read data outside the cycle after a read) passes `make gate`
 (0 cycles with an unknown control output) and `make gate-smoke` (the same
-checks) in 45 s and 58 s of simulation. `make gate-throttle` was not run on
-it.
+checks) in 45 s and 58 s of simulation, and `make gate-throttle` (the
+same checks and figures as on the release's netlist: the level 0 limit of
+14 at edge 40,004, dispatch 3 and 11 within 4 edges, release steps at edges
+67, 131 and 195, 0 cycles with an unknown control output in 40,330) in
+2,673 s of simulation.
 
 ## Release status
 
@@ -501,8 +507,8 @@ The closure of the feature on this commit: the telemetry counter array is
 on two single-port macros with no write mask, simulated from macro models
 (Telemetry and interrupts in the specification); `make synth` passes at full
 size (see Area); `make pnr` passes for the predictor and for every unit
-whose netlist changed, except `kpc_alloc` and `kpc_pwr_est` (see Layout);
-`make gate` and `make gate-smoke` pass on the new netlist; the prediction
+whose netlist changed (see Layout); `make gate`, `make gate-smoke` and
+`make gate-throttle` pass on the new netlist; the prediction
 cover groups are in the test plan; and the mutant table has the predictor's
 three rows.
 
