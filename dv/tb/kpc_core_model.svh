@@ -135,6 +135,16 @@ class kpc_core_model;
     return (x * (8 - int'(stretch))) / 8;
   endfunction
 
+  // Pins of this core with the detector code of the cycle
+  function core_in_t pins(logic [NumTapsFixed-1:0] droop_code);
+    core_in_t p;
+    p.droop_code = droop_code;
+    p.evt_valid = strobe;
+    p.evt_delta = delta;
+    p.slots = disp_t'(slots);
+    return p;
+  endfunction
+
   // Slots used in this cycle, driven on the slot pins
   function void drive_slots(longint unsigned cycle, disp_t dispatch, level_t stretch);
     demand = demand_at(cycle);

@@ -99,12 +99,9 @@ class kpc_env;
 
   // Drive every input to a defined value
   function void drive_inputs();
-    foreach (core[c]) begin
-      vif.core_in[c].droop_code = det[c].code;
-      vif.core_in[c].evt_valid  = core[c].strobe;
-      vif.core_in[c].evt_delta  = core[c].delta;
-      vif.core_in[c].slots      = disp_t'(core[c].slots);
-    end
+    // Build each core's pins in one call, because every field read through a
+    // class handle costs a reference count in the generated code
+    foreach (core[c]) vif.core_in[c] = core[c].pins(det[c].code);
     foreach (vr[d]) vif.vr_rsp[d].ack = vr[d].ack;
     foreach (cg[d]) vif.cg_rsp[d].lock = cg[d].lock;
     foreach (therm[s]) vif.sensor[s] = therm[s].code;
