@@ -7,6 +7,10 @@ class kpc_reg_ref extends kpc_ref_model;
   bit          shadow[int];
   logic [31:0] mask[int];
 
+  // Value of get() at every address, kept with the arrays above, because the
+  // models read registers every cycle and an associative lookup is slow
+  logic [31:0] view[65536];
+
   // Reset tracking
   int unsigned rst_sync_stages = 2;
   int unsigned rel = 0;       // consecutive cycles with the reset pin high
@@ -31,6 +35,7 @@ class kpc_reg_ref extends kpc_ref_model;
       shadow[tbl.regs[i].addr] = tbl.regs[i].shadow;
       mask[tbl.regs[i].addr] = tbl.regs[i].mask;
     end
+    foreach (view[a]) view[a] = '0;
     reset_regs();
   endfunction
 
@@ -39,6 +44,7 @@ class kpc_reg_ref extends kpc_ref_model;
       cur[tbl.regs[i].addr] = tbl.regs[i].reset;
       act[tbl.regs[i].addr] = tbl.regs[i].reset;
     end
+    foreach (cur[a]) refresh(a);
     win = 400;
     per = 100;
     wcnt = 0;
@@ -48,8 +54,12 @@ class kpc_reg_ref extends kpc_ref_model;
 
   // Value the units see in the current cycle
   function logic [31:0] get(logic [15:0] addr);
-    if (!cur.exists(addr)) return '0;
-    return shadow[addr] ? act[addr] : cur[addr];
+    return view[addr];
+  endfunction
+
+  // Update the view of one register
+  function void refresh(int addr);
+    view[addr[15:0]] = shadow[addr] ? act[addr] : cur[addr];
   endfunction
 
   function logic [31:0] pending(logic [15:0] addr);
@@ -96,6 +106,7 @@ class kpc_reg_ref extends kpc_ref_model;
           act[a] = cur[a];
         end
       end
+      foreach (act[a]) if (shadow[a]) refresh(a);
       if (tb_load) begin
         tb_dirty = 1'b0;
         win = act[RegWindowCycles];
@@ -113,6 +124,7 @@ class kpc_reg_ref extends kpc_ref_model;
     if (in_reset || !cur.exists(a)) return;
     if (a == RegIrqStatus) return;
     cur[a] = ((cur[a] & ~bytes) | (acc.data & bytes)) & mask[a];
+    refresh(a);
     if (a == RegWindowCycles || a == RegPeriodWindows || a == RegBucketWindows) begin
       tb_dirty = 1'b1;
       tb_write_cycle = acc.hs_cycle + 2;
