@@ -304,27 +304,16 @@ class ind_pi_model extends kpc_ref_model;
     if (!enabled) return;
 
     // Register view of the units
-    check(r.glob.cap_en == ctrl_cap_en && r.glob.guard_en == ctrl_guard_en, $sformatf(
-          "cycle %0d: CAP_EN %0d GUARD_EN %0d at the units, CTRL written %0d %0d",
-          t,
-          r.glob.cap_en,
-          r.glob.guard_en,
-          ctrl_cap_en,
-          ctrl_guard_en
-          ));
-    check(
-        r.glob.floor_ratio == ratio_t'(floor_ratio) && r.glob.ceil_ratio == ratio_t'(ceil_ratio) &&
-          r.glob.guard_margin == pwr_core_t'(guard_margin),
-        $sformatf(
-        "cycle %0d: ratio limits %0d/%0d and guard margin %0d at the units, written %0d/%0d and %0d",
-        t,
-        r.glob.floor_ratio,
-        r.glob.ceil_ratio,
-        r.glob.guard_margin,
-        floor_ratio,
-        ceil_ratio,
-        guard_margin
-        ));
+    checks++;
+    if (!(r.glob.cap_en == ctrl_cap_en && r.glob.guard_en == ctrl_guard_en))
+      error($sformatf("cycle %0d: CAP_EN %0d GUARD_EN %0d at the units, CTRL written %0d %0d", t, r.glob.cap_en,
+                      r.glob.guard_en, ctrl_cap_en, ctrl_guard_en));
+    checks++;
+    if (!(r.glob.floor_ratio == ratio_t'(floor_ratio) && r.glob.ceil_ratio == ratio_t'(ceil_ratio) &&
+          r.glob.guard_margin == pwr_core_t'(guard_margin)))
+      error($sformatf("cycle %0d: ratio limits %0d/%0d and guard margin %0d at the units, written %0d/%0d and %0d", t,
+                      r.glob.floor_ratio, r.glob.ceil_ratio, r.glob.guard_margin, floor_ratio, ceil_ratio,
+                      guard_margin));
     if (r.tick_forced) begin
       forced_tick_cycles++;
       if (r.tick.window || r.tick.period || r.tick.bucket) begin

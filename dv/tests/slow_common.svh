@@ -168,6 +168,11 @@ class slow_seq_check extends kpc_ref_model;
     foreach (phase[d]) domain_cycle(s, d);
   endfunction
 
+  // Place of a message, formatted only when one is printed
+  function string where(longint unsigned cycle, int unsigned d);
+    return $sformatf("cycle %0d domain %0d", cycle, d);
+  endfunction
+
   function void domain_cycle(const ref kpc_snap_t s, input int unsigned d);
     bit vreq = s.vr_req[d].req;
     bit creq = s.cg_req[d].req;
@@ -175,12 +180,11 @@ class slow_seq_check extends kpc_ref_model;
     bit clk_lock = s.cg_rsp[d].lock;
     int unsigned code = s.vr_req[d].code;
     int unsigned ratio = s.cg_req[d].ratio;
-    string where = $sformatf("cycle %0d domain %0d", s.cycle, d);
 
     // Launches need the enable in the decision cycle
     if ((vreq && !vreq_prev[d]) || (creq && !creq_prev[d])) begin
       check(en_seen && en_high_last + 2 >= s.cycle, $sformatf(
-            "%s: handshake launched while DVFS_EN was low", where));
+            "%s: handshake launched while DVFS_EN was low", where(s.cycle, d)));
     end
 
     // Voltage launch
@@ -189,25 +193,25 @@ class slow_seq_check extends kpc_ref_model;
       vcode_open[d] = code;
       v_acked[d] = 1'b0;
       check(cfree_prev[d], $sformatf(
-            "%s: voltage launch to %0d while the clock channel was busy", where, code));
+            "%s: voltage launch to %0d while the clock channel was busy", where(s.cycle, d), code));
       check(vfree_prev[d], $sformatf(
-            "%s: voltage launch to %0d while the voltage channel was busy", where, code));
+            "%s: voltage launch to %0d while the voltage channel was busy", where(s.cycle, d), code));
       case (phase[d])
         PhVtop:
         check(code == top(), $sformatf(
-              "%s: first voltage request after reset %0d, expected top code %0d", where, code, top()
+              "%s: first voltage request after reset %0d, expected top code %0d", where(s.cycle, d), code, top()
               ));
         PhFboot:
-        error($sformatf("%s: voltage launch to %0d before the boot ratio locked", where, code));
+        error($sformatf("%s: voltage launch to %0d before the boot ratio locked", where(s.cycle, d), code));
         PhSettle:
         check(code == need(r[d]), $sformatf(
-              "%s: settle voltage %0d, expected need(%0d) = %0d", where, code, r[d], need(r[d])));
+              "%s: settle voltage %0d, expected need(%0d) = %0d", where(s.cycle, d), code, r[d], need(r[d])));
         default: begin
           if (code < vc[d]) begin
             lowers++;
             check(code == need(r[d]), $sformatf(
                   "%s: voltage lowered from %0d to %0d, expected need(%0d) = %0d",
-                  where,
+                  where(s.cycle, d),
                   vc[d],
                   code,
                   r[d],
@@ -218,9 +222,9 @@ class slow_seq_check extends kpc_ref_model;
           end else if (code > vc[d]) begin
             raises++;
             check(code >= need(r[d]), $sformatf(
-                  "%s: voltage raise to %0d below need(%0d) = %0d", where, code, r[d], need(r[d])));
+                  "%s: voltage raise to %0d below need(%0d) = %0d", where(s.cycle, d), code, r[d], need(r[d])));
             check(!peak_held(d, s.cycle) || code == need(r[d]), $sformatf(
-                  "%s: voltage raise to %0d under a peak hold", where, code));
+                  "%s: voltage raise to %0d under a peak hold", where(s.cycle, d), code));
           end
         end
       endcase
@@ -232,15 +236,15 @@ class slow_seq_check extends kpc_ref_model;
       cratio_open[d] = ratio;
       c_locked[d] = 1'b0;
       check(cfree_prev[d], $sformatf(
-            "%s: clock launch to %0d while the clock channel was busy", where, ratio));
+            "%s: clock launch to %0d while the clock channel was busy", where(s.cycle, d), ratio));
       case (phase[d])
         PhVtop:
-        error($sformatf("%s: clock launch to %0d before the top code was acknowledged", where, ratio
+        error($sformatf("%s: clock launch to %0d before the top code was acknowledged", where(s.cycle, d), ratio
               ));
         PhFboot:
         check(ratio == KpcDefaultCfg.BootRatio || ratio == floor_ratio[d], $sformatf(
               "%s: resynchronizing clock request %0d, expected boot %0d or floor %0d",
-              where,
+              where(s.cycle, d),
               ratio,
               KpcDefaultCfg.BootRatio,
               floor_ratio[d]
@@ -248,13 +252,13 @@ class slow_seq_check extends kpc_ref_model;
         default: begin
           if (ratio > r[d]) begin
             check(!peak_held(d, s.cycle), $sformatf(
-                  "%s: clock raise %0d to %0d under a peak hold", where, r[d], ratio));
+                  "%s: clock raise %0d to %0d under a peak hold", where(s.cycle, d), r[d], ratio));
             check(vfree_prev[d], $sformatf(
-                  "%s: clock raise %0d to %0d beside an open voltage handshake", where, r[d], ratio
+                  "%s: clock raise %0d to %0d beside an open voltage handshake", where(s.cycle, d), r[d], ratio
                   ));
             check(vc[d] >= need(ratio), $sformatf(
                   "%s: clock raise %0d to %0d with acknowledged code %0d below need %0d",
-                  where,
+                  where(s.cycle, d),
                   r[d],
                   ratio,
                   vc[d],
@@ -266,14 +270,14 @@ class slow_seq_check extends kpc_ref_model;
             floor_beside++;
             check(ratio == floor_ratio[d], $sformatf(
                   "%s: clock launch to %0d beside an open voltage handshake is not the floor %0d",
-                  where,
+                  where(s.cycle, d),
                   ratio,
                   floor_ratio[d]
                   ));
           end
           check(vc[d] >= vf[ratio], $sformatf(
                 "%s: clock request %0d with acknowledged code %0d below its minimum %0d",
-                where,
+                where(s.cycle, d),
                 ratio,
                 vc[d],
                 vf[ratio]
@@ -291,7 +295,7 @@ class slow_seq_check extends kpc_ref_model;
       if (repair[d] && vc[d] >= need(r[d])) begin
         longint unsigned dt = s.cycle - repair_from[d];
         repair[d] = 1'b0;
-        info($sformatf("%s: rail repaired to %0d after %0d cycles", where, vc[d], dt));
+        info($sformatf("%s: rail repaired to %0d after %0d cycles", where(s.cycle, d), vc[d], dt));
       end
     end
     if (creq && clk_lock && !c_locked[d]) begin
@@ -303,17 +307,16 @@ class slow_seq_check extends kpc_ref_model;
     // Acknowledged code against the running ratio
     if (phase[d] == PhRun && !repair[d]) begin
       inv_cycles++;
-      check(vc[d] >= vf[r[d]], $sformatf(
-            "%s: acknowledged code %0d below minimum %0d of ratio %0d", where, vc[d], vf[r[d]], r[d]
-            ));
-      if (creq && !c_locked[d])
-        check(vc[d] >= vf[cratio_open[d]], $sformatf(
-              "%s: acknowledged code %0d below minimum %0d of ratio %0d being locked",
-              where,
-              vc[d],
-              vf[cratio_open[d]],
-              cratio_open[d]
-              ));
+      checks++;
+      if (!(vc[d] >= vf[r[d]]))
+        error($sformatf("%s: acknowledged code %0d below minimum %0d of ratio %0d", where(s.cycle, d), vc[d],
+                        vf[r[d]], r[d]));
+      if (creq && !c_locked[d]) begin
+        checks++;
+        if (!(vc[d] >= vf[cratio_open[d]]))
+          error($sformatf("%s: acknowledged code %0d below minimum %0d of ratio %0d being locked",
+                          where(s.cycle, d), vc[d], vf[cratio_open[d]], cratio_open[d]));
+      end
     end
 
     vfree_prev[d] = !vreq && !vack;

@@ -245,17 +245,22 @@ class slow_sustained extends pwr_test_base;
 
     foreach (exp_cap[d]) begin
       // A shown cap never exceeds the shown limit power once the domain has an allowance
-      if (shown[d].has_q)
-        check(p.dom_cap[d] <= p.dom_sust_pwr[d], $sformatf(
-              "cycle %0d: domain %0d cap %0d above its sustained limit power %0d", t, d, p.dom_cap[d],
-              p.dom_sust_pwr[d]));
+      if (shown[d].has_q) begin
+        checks++;
+        if (!(p.dom_cap[d] <= p.dom_sust_pwr[d]))
+          error($sformatf("cycle %0d: domain %0d cap %0d above its sustained limit power %0d", t, d, p.dom_cap[d],
+                          p.dom_sust_pwr[d]));
+      end
       if (!exp_exact[d]) continue;
-      check(p.dom_cap[d] == pwr_t'(exp_cap[d]), $sformatf(
-            "cycle %0d: domain %0d cap %0d, expected %0d%s (allowance %0d, code %0d, limit power %0d)", t, d,
-            p.dom_cap[d], exp_cap[d], shown[d].has_q ? "" : " (CAP_MAX before the first allowance)",
-            q_stored[d], u[d], shown[d].pl));
-      check(p.dom_sust_pwr[d] == pwr_t'(shown[d].pl), $sformatf(
-            "cycle %0d: domain %0d sustained limit power %0d, expected %0d", t, d, p.dom_sust_pwr[d], shown[d].pl));
+      checks++;
+      if (!(p.dom_cap[d] == pwr_t'(exp_cap[d])))
+        error($sformatf("cycle %0d: domain %0d cap %0d, expected %0d%s (allowance %0d, code %0d, limit power %0d)", t,
+                        d, p.dom_cap[d], exp_cap[d], shown[d].has_q ? "" : " (CAP_MAX before the first allowance)",
+                        q_stored[d], u[d], shown[d].pl));
+      checks++;
+      if (!(p.dom_sust_pwr[d] == pwr_t'(shown[d].pl)))
+        error($sformatf("cycle %0d: domain %0d sustained limit power %0d, expected %0d", t, d, p.dom_sust_pwr[d],
+                        shown[d].pl));
       sust_pwr_checked++;
       cap_cycles++;
     end
