@@ -135,6 +135,17 @@ class kpc_core_model;
     return (x * (8 - int'(stretch))) / 8;
   endfunction
 
+  // Advance one cycle from the pins of this cycle and of the sampled one, and
+  // return the current and power
+  function void cycle_step(longint unsigned cycle, int unsigned ratio, core_out_t pins_now,
+                           core_out_t pins_sampled, bit strobe_now, output real current, output real power);
+    // Slots of this cycle follow the pins of this cycle
+    drive_slots(cycle, pins_now.dispatch, pins_now.stretch);
+    step(cycle, ratio, pins_sampled.dispatch, pins_sampled.stretch, strobe_now);
+    current = current_a;
+    power = power_w;
+  endfunction
+
   // Pins of this core with the detector code of the cycle
   function core_in_t pins(logic [NumTapsFixed-1:0] droop_code);
     core_in_t p;

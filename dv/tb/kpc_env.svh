@@ -152,29 +152,40 @@ class kpc_env;
   // Advance every plant model by one cycle and drive the results
   function void step_models();
     real i_dom[MaxDomains];
+    real v_dom[MaxDomains];
+    int ratio[MaxDomains];
+    logic [7:0] vmin[MaxDomains];
+    real power[MaxCores];
     longint unsigned cyc = vif.cycle;
     bit rst_active = in_reset();
     foreach (vr[d]) vr[d].step(cyc, snap.vr_req[d], rst_active);
     foreach (cg[d]) cg[d].step(cyc, snap.cg_req[d], rst_active);
+
+    // Copy the domain values the cores read, once per domain
+    foreach (cg[d]) begin
+      ratio[d] = cg[d].ratio_now;
+      vmin[d] = vf_mon.vf_table[ratio[d]];
+    end
+
     foreach (i_dom[d]) i_dom[d] = 0.0;
     foreach (core[c]) begin
       int unsigned d = c / 4;
       bit strobe_now = (cyc >= evt_offset[d]) && ((cyc - evt_offset[d]) % evt_window == 0);
-      // Slots of this cycle follow the pins of this cycle
-      core[c].drive_slots(cyc, vif.core_out[c].dispatch, vif.core_out[c].stretch);
-      core[c].step(cyc, cg[d].ratio_now, snap.core_out[c].dispatch, snap.core_out[c].stretch, strobe_now);
-      i_dom[d] += core[c].current_a;
+      real current;
+      core[c].cycle_step(cyc, ratio[d], vif.core_out[c], snap.core_out[c], strobe_now, current, power[c]);
+      i_dom[d] += current;
     end
     foreach (pdn[d]) begin
       if (!pdn_settled) pdn[d].settle(vr[d].volts(), i_dom[d]);
       else pdn[d].step(vr[d].volts(), i_dom[d]);
+      v_dom[d] = pdn[d].v_out;
     end
     pdn_settled = 1'b1;
     foreach (det[c]) begin
       int unsigned d = c / 4;
-      det[c].step(pdn[d].v_out, cg[d].ratio_now, vf_mon.vf_table[cg[d].ratio_now]);
+      det[c].step(v_dom[d], ratio[d], vmin[d]);
     end
-    foreach (therm[s]) therm[s].step(core[s].power_w);
+    foreach (therm[s]) therm[s].step(power[s]);
     drive_inputs();
   endfunction
 
