@@ -59,9 +59,11 @@ class slow_peak_current extends slow_test_base;
             if (thr[d].size() > 64) void'(thr[d].pop_front());
           end
         end
-        if (checking)
-          check(!env.vif.vr_req[d].req && !env.vif.cg_req[d].req, $sformatf(
-                "domain %0d operating point moved during the current test", d));
+        if (checking) begin
+          checks++;
+          if (!(!env.vif.vr_req[d].req && !env.vif.cg_req[d].req))
+            error($sformatf("domain %0d operating point moved during the current test", d));
+        end
       end
     end
   endtask
