@@ -174,10 +174,21 @@ class ind_bucket_model extends kpc_scoreboard;
         expect_of(ks[i], d, ns[j], v, cap, active);
         options++;
         if ((is_cap && cap == seen) || (!is_cap && active == seen[0])) ok = 1'b1;
-        want = {want, $sformatf(" %0d(close %0d, N %0d)", is_cap ? cap : longint'(active), ks[i], ns[j])};
       end
     end
     exact = (options == 1);
+
+    // List the allowed values for the message of a mismatch
+    if (!ok)
+      foreach (ks[i]) begin
+        n_set(ks[i], t, ns);
+        foreach (ns[j]) begin
+          longint unsigned cap;
+          bit active;
+          expect_of(ks[i], d, ns[j], v, cap, active);
+          want = {want, $sformatf(" %0d(close %0d, N %0d)", is_cap ? cap : longint'(active), ks[i], ns[j])};
+        end
+      end
     return ok;
   endfunction
 
@@ -289,13 +300,14 @@ class ind_bucket_model extends kpc_scoreboard;
   endfunction
 
   task automatic run();
+    virtual kpc_tb_if vif = env.vif;
     while (kpc_ref_pkg::probe == null) @(posedge env.vif.clk);
     p = kpc_ref_pkg::probe;
     running = 1'b1;
     forever begin
       longint unsigned t;
       @(posedge env.vif.clk);
-      t = env.vif.cycle;
+      t = vif.cycle;
       if (p.rst_n !== 1'b1) begin
         in_reset = 1'b1;
         continue;
@@ -309,8 +321,8 @@ class ind_bucket_model extends kpc_scoreboard;
       // Check code of this cycle
       foreach (u_now[d]) begin
         longint unsigned b = known[d] ? p.dom_state[d].vcode : boot_code[d];
-        u_now[d] = (env.vif.vr_req[d].req && env.vif.vr_req[d].code < b) ? env.vif.vr_req[d].code : b;
-        if (env.vif.vr_req[d].req) request_cycles++;
+        u_now[d] = (vif.vr_req[d].req && vif.vr_req[d].code < b) ? vif.vr_req[d].code : b;
+        if (vif.vr_req[d].req) request_cycles++;
       end
       u_hist[t] = u_now;
       if (u_hist.exists(t - 32)) u_hist.delete(t - 32);
@@ -365,7 +377,7 @@ class ind_bucket_model extends kpc_scoreboard;
         end
 
       // An acknowledge taken in this cycle makes the rail known from the next
-      foreach (known[d]) if (env.vif.vr_req[d].req && env.vif.vr_rsp[d].ack) known[d] = 1'b1;
+      foreach (known[d]) if (vif.vr_req[d].req && vif.vr_rsp[d].ack) known[d] = 1'b1;
     end
   endtask
 

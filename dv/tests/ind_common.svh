@@ -37,6 +37,7 @@ class ind_capture;
   endfunction
 
   task automatic run();
+    virtual kpc_tb_if vif = env.vif;
     p = kpc_ref_pkg::probe;
     forever begin
       ind_probe_t r;
@@ -57,11 +58,11 @@ class ind_capture;
       foreach (r.guard_cap[c]) r.guard_cap[c] = p.guard_cap[c];
       foreach (r.temp[c]) r.temp[c] = p.est_temp[c];
       foreach (r.sust_pwr[d]) r.sust_pwr[d] = p.dom_sust_pwr[d];
-      r.plat_cur_limit = env.vif.plat_cur_limit;
-      rec[env.vif.cycle] = r;
+      r.plat_cur_limit = vif.plat_cur_limit;
+      rec[vif.cycle] = r;
 
       // Keep well over the reference delay
-      if (env.vif.cycle >= 4096 && rec.exists(env.vif.cycle - 4096)) rec.delete(env.vif.cycle - 4096);
+      if (vif.cycle >= 4096 && rec.exists(vif.cycle - 4096)) rec.delete(vif.cycle - 4096);
     end
   endtask
 

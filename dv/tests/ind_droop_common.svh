@@ -27,6 +27,7 @@ class ind_est_capture;
   endfunction
 
   task automatic run();
+    virtual kpc_tb_if vif = env.vif;
     q = kpc_ind_pkg::ind_probe;
     forever begin
       ind_est_probe_t r;
@@ -34,9 +35,9 @@ class ind_est_capture;
       r.valid = 1'b1;
       r.idle = q.idle;
       r.overrun = q.overrun;
-      foreach (r.delta[c]) r.delta[c] = env.vif.core_in[c].evt_delta;
-      rec[env.vif.cycle] = r;
-      if (env.vif.cycle >= 4096 && rec.exists(env.vif.cycle - 4096)) rec.delete(env.vif.cycle - 4096);
+      foreach (r.delta[c]) r.delta[c] = vif.core_in[c].evt_delta;
+      rec[vif.cycle] = r;
+      if (vif.cycle >= 4096 && rec.exists(vif.cycle - 4096)) rec.delete(vif.cycle - 4096);
     end
   endtask
 

@@ -68,9 +68,11 @@ class ind_vzero_mon extends kpc_ref_model;
     if (sock_rail_clear)
       foreach (zero[d])
         if (d != sock_dom && zero[d] && zero_eval[d] && s.cycle >= zero_eval_at[d] + 4) begin
-          check(r.peak_thr[d] == r.peak_thr[sock_dom], $sformatf(
-                "cycle %0d: domain %0d at code 0 since %0d, first record at code 0 in cycle %0d, throttle %0b with socket flag %0b",
-                s.cycle, d, zero_since[d], zero_eval_at[d], r.peak_thr[d], r.peak_thr[sock_dom]));
+          checks++;
+          if (!(r.peak_thr[d] == r.peak_thr[sock_dom]))
+            error($sformatf(
+                  "cycle %0d: domain %0d at code 0 since %0d, first record at code 0 in cycle %0d, throttle %0b with socket flag %0b",
+                  s.cycle, d, zero_since[d], zero_eval_at[d], r.peak_thr[d], r.peak_thr[sock_dom]));
           clear_cycles++;
           if (have_last && s.cycle == zero_eval_at[d] + 4 && last_thr[d] && !last_thr[sock_dom] && !r.peak_thr[d]) begin
             rail_releases++;
@@ -81,8 +83,10 @@ class ind_vzero_mon extends kpc_ref_model;
     // Sustained limit power 0 once the code has been 0 for ND + 2 cycles
     foreach (zero[d])
       if (zero[d] && zero_since[d] + MaxDomains + 2 <= s.cycle) begin
-        check(r.sust_pwr[d] == 0, $sformatf("cycle %0d: domain %0d at code 0 since %0d, sustained limit power %0d",
-                                             s.cycle, d, zero_since[d], r.sust_pwr[d]));
+        checks++;
+        if (!(r.sust_pwr[d] == 0))
+          error($sformatf("cycle %0d: domain %0d at code 0 since %0d, sustained limit power %0d", s.cycle, d,
+                          zero_since[d], r.sust_pwr[d]));
         pwr_cycles++;
       end
 

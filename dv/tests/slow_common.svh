@@ -355,15 +355,16 @@ class slow_est_model;
 
   // Follow the strobes; leakage is zero with the reset table
   task automatic run();
+    virtual kpc_tb_if vif = env.vif;
     forever begin
       @(posedge env.vif.clk);
-      if (!env.vif.rst_n) begin
+      if (!vif.rst_n) begin
         foreach (latest[c]) latest[c] = 0;
         continue;
       end
       foreach (latest[c]) begin
-        if (env.vif.core_in[c].evt_valid) begin
-          latest[c] = dyn(env.vif.core_in[c].evt_delta);
+        if (vif.core_in[c].evt_valid) begin
+          latest[c] = dyn(vif.core_in[c].evt_delta);
           strobes++;
         end
       end

@@ -42,26 +42,27 @@ class slow_peak_current extends slow_test_base;
 
   // Watch the dispatch pins between the edges
   task automatic watch_dispatch();
+    virtual kpc_tb_if vif = env.vif;
     forever begin
       @(negedge env.vif.clk);
       foreach (thr[d]) begin
         bit t = 1'b1;
         for (int c = 4 * d; c < 4 * d + 4; c++)
-        if (env.vif.core_out[c].dispatch > throttle_level) t = 1'b0;
+        if (vif.core_out[c].dispatch > throttle_level) t = 1'b0;
         if (t) begin
-          if (thr[d].size() > 0 && thr[d][$].last + 1 == env.vif.cycle)
-            thr[d][$].last = env.vif.cycle;
+          if (thr[d].size() > 0 && thr[d][$].last + 1 == vif.cycle)
+            thr[d][$].last = vif.cycle;
           else begin
             interval_t iv;
-            iv.first = env.vif.cycle;
-            iv.last  = env.vif.cycle;
+            iv.first = vif.cycle;
+            iv.last  = vif.cycle;
             thr[d].push_back(iv);
             if (thr[d].size() > 64) void'(thr[d].pop_front());
           end
         end
         if (checking) begin
           checks++;
-          if (!(!env.vif.vr_req[d].req && !env.vif.cg_req[d].req))
+          if (!(!vif.vr_req[d].req && !vif.cg_req[d].req))
             error($sformatf("domain %0d operating point moved during the current test", d));
         end
       end

@@ -105,6 +105,7 @@ class slow_sock_late_step extends slow_test_base;
 
   // Watch the dispatch pins between the edges
   task automatic watch_pins();
+    virtual kpc_tb_if vif = env.vif;
     forever begin
       bit all_thr = 1'b1;
       @(negedge env.vif.clk);
@@ -112,16 +113,18 @@ class slow_sock_late_step extends slow_test_base;
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         bit t = 1'b1;
         for (int unsigned c = 4 * d; c < 4 * d + 4; c++) begin
-          if (env.vif.core_out[c].dispatch > level) t = 1'b0;
-          if (env.vif.core_out[c].dispatch < 15) last_low = env.vif.cycle;
+          if (vif.core_out[c].dispatch > level) t = 1'b0;
+          if (vif.core_out[c].dispatch < 15) last_low = vif.cycle;
         end
-        if (t) add_interval(d, env.vif.cycle);
+        if (t) add_interval(d, vif.cycle);
         else all_thr = 1'b0;
-        if (op_check)
-          check(!env.vif.vr_req[d].req && !env.vif.cg_req[d].req, $sformatf(
-                "domain %0d operating point moved during the test", d));
+        if (op_check) begin
+          checks++;
+          if (!(!vif.vr_req[d].req && !vif.cg_req[d].req))
+            error($sformatf("domain %0d operating point moved during the test", d));
+        end
       end
-      if (all_thr) add_interval(MaxDomains, env.vif.cycle);
+      if (all_thr) add_interval(MaxDomains, vif.cycle);
     end
   endtask
 

@@ -55,14 +55,15 @@ class slow_telem extends slow_test_base;
   endfunction
 
   task automatic watch_pins();
+    virtual kpc_tb_if vif = env.vif;
     forever begin
       @(negedge env.vif.clk);
       // The counter array restarts from zero at every block reset
-      if (!env.vif.rst_n) foreach (on[i]) on[i].delete();
+      if (!vif.rst_n) foreach (on[i]) on[i].delete();
       if (env.in_reset()) continue;
-      foreach (env.vif.core_out[c]) begin
-        mark(c, env.vif.core_out[c].stretch != 0);
-        mark(32 + c, env.vif.core_out[c].dispatch < 15);
+      foreach (vif.core_out[c]) begin
+        mark(c, vif.core_out[c].stretch != 0);
+        mark(32 + c, vif.core_out[c].dispatch < 15);
       end
     end
   endtask
