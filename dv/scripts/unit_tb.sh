@@ -41,6 +41,15 @@ if [ "$rolled" = all ] || [[ " $rolled " == *" $name "* ]]; then
   roll_flags=(--unroll-stmts 200)
 fi
 
+# Report the CPU time of the children since the last call in REPLY
+cpu_mark=0
+cpu_step() {
+  cpu_seconds "$out/.cpu_times"
+  local total=$REPLY
+  REPLY=$(awk -v a="$total" -v b="$cpu_mark" 'BEGIN { printf "%.1f", a - b }')
+  cpu_mark=$total
+}
+
 echo "build: tb_$name in $out"
 (cd "$root" && verilator -f dv/scripts/verilator_sim.f "${cov_flags[@]}" "${roll_flags[@]}" \
   -j "${UNIT_BUILD_JOBS:-$(nproc)}" -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
@@ -50,6 +59,8 @@ echo "build: tb_$name in $out"
     echo "TEST FAILED"
     exit 1
   }
+cpu_step
+echo "build: $REPLY s CPU, $(cat "$out"/*.cpp "$out"/*.h | wc -c) bytes of C++"
 [ -n "$seeds" ] || exit 0
 
 # Run every seed from random initial state
@@ -60,8 +71,11 @@ for seed in $seeds; do
   rm -f "$out/seed_$seed.cov.dat"
   "$out/Vtb_$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$out/seed_$seed.cov.dat" > "$log" 2>&1
-  test_passed $? "$log" || status=1
+  rc=$?
+  cpu_step
+  test_passed $rc "$log" || status=1
   grep -v "^- " "$log" | tail -n 3 | sed 's/^/  /'
+  echo "  seed $seed: $REPLY s CPU"
 done
 
 if [ $status -eq 0 ]; then

@@ -5,6 +5,8 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=${1:-$root/build/dvfs_seq}
 here=$root/dv/unit/dvfs_seq
 mkdir -p "$out"
+# shellcheck source=dv/scripts/runner_lib.sh
+source "$root/dv/scripts/runner_lib.sh"
 
 # Test name, seed and extra arguments, one run per line
 runs=(
@@ -27,6 +29,8 @@ bash "$root/dv/scripts/unit_tb.sh" dvfs_seq "$out" "" \
 
 pass=0
 fail=0
+cpu_seconds "$out/.cpu_times"
+cpu_mark=$REPLY
 for entry in "${runs[@]}"; do
   read -r name seed extra <<< "$entry"
   log="$out/${name}_${seed}.log"
@@ -35,7 +39,10 @@ for entry in "${runs[@]}"; do
   "$out/Vtb_dvfs_seq" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$out/${name}_${seed}.cov.dat" $extra > "$log" 2>&1
   rc=$?
+  cpu_seconds "$out/.cpu_times"
   tail -n 4 "$log" | sed 's/^/  /'
+  echo "  $(awk -v a="$REPLY" -v b="$cpu_mark" 'BEGIN { printf "%.1f", a - b }') s CPU"
+  cpu_mark=$REPLY
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
     pass=$((pass + 1))
   else
