@@ -23,6 +23,13 @@ package cur_lim_tb_pkg;
   localparam int SustPwrDelay = 2;
   localparam longint unsigned PwrPerCurCode = 5242;
 
+  // Port arrays of the unit
+  typedef dom_regs_t [ND-1:0] dom_regs_pins_t;
+  typedef dom_state_t [ND-1:0] dom_state_pins_t;
+  typedef vcode_t [ND-1:0] vcode_pins_t;
+  typedef vr_req_t [ND-1:0] vr_req_pins_t;
+  typedef vr_rsp_t [ND-1:0] vr_rsp_pins_t;
+
   // Inputs of one cycle
   class cur_inputs;
     bit est_valid;
@@ -44,6 +51,102 @@ package cur_lim_tb_pkg;
     int hyst;
     int sust_window;
     int bucket_windows;
+
+    // Pin values of the registers, records, state and handshakes
+    function glob_regs_t glob_pins();
+      glob_regs_t pins;
+      pins = '0;
+      pins.peak_hyst = cur_t'(hyst);
+      pins.sust_window = 7'(sust_window);
+      pins.bucket_windows = 16'(bucket_windows);
+      return pins;
+    endfunction
+
+    function est_rec_t est_pins();
+      est_rec_t pins;
+      pins.valid = est_valid;
+      pins.core = core_idx_t'(est_core);
+      pins.total = pwr_core_t'(est_total);
+      pins.dyn = pwr_core_t'(est_dyn);
+      return pins;
+    endfunction
+
+    function dom_regs_pins_t dom_regs_pins();
+      dom_regs_pins_t pins;
+      for (int d = 0; d < ND; d++) begin
+        pins[d] = '0;
+        pins[d].peak_limit = cur_t'(peak_limit[d]);
+        pins[d].sust_limit = cur_t'(sust_limit[d]);
+        pins[d].cap_min = pwr_t'(cap_min[d]);
+        pins[d].cap_max = pwr_t'(cap_max[d]);
+      end
+      return pins;
+    endfunction
+
+    function dom_state_pins_t dom_state_pins();
+      dom_state_pins_t pins;
+      for (int d = 0; d < ND; d++) begin
+        pins[d] = '0;
+        pins[d].vcode = vcode_t'(vcode[d]);
+        pins[d].ratio = ratio_t'(d);
+      end
+      return pins;
+    endfunction
+
+    function vcode_pins_t boot_vcode_pins();
+      vcode_pins_t pins;
+      for (int d = 0; d < ND; d++) pins[d] = vcode_t'(boot_vcode[d]);
+      return pins;
+    endfunction
+
+    function vr_req_pins_t vr_req_pins();
+      vr_req_pins_t pins;
+      for (int d = 0; d < ND; d++) begin
+        pins[d].req = vr_req[d];
+        pins[d].code = vcode_t'(vr_code[d]);
+      end
+      return pins;
+    endfunction
+
+    function vr_rsp_pins_t vr_rsp_pins();
+      vr_rsp_pins_t pins;
+      for (int d = 0; d < ND; d++) pins[d].ack = vr_ack[d];
+      return pins;
+    endfunction
+  endclass
+
+  // Regulator handshakes as the sequencer runs them. A request driven with its
+  // acknowledge in the last cycle was taken at the edge, so the state code now
+  // shows the requested code and the request is down. With rate 0 only the
+  // directed cases move the handshakes.
+  class regulator;
+    int rate;
+    int wait_cycles[ND];
+
+    function void step(cur_inputs in, vr_req_pins_t req, vr_rsp_pins_t rsp, bit boot_at_state);
+      for (int d = 0; d < ND; d++) begin
+        if (req[d].req && rsp[d].ack) begin
+          in.vcode[d] = int'(req[d].code);
+          in.vr_req[d] = 0;
+          wait_cycles[d] = $urandom_range(0, 8);
+        end else if (rate == 0) begin
+          continue;
+        end else if (wait_cycles[d] > 0) begin
+          wait_cycles[d]--;
+        end else if (in.vr_req[d]) begin
+          in.vr_ack[d] = 1;
+        end else if (in.vr_ack[d]) begin
+          in.vr_ack[d] = 0;
+        end else if ($urandom_range(0, 999) < rate) begin
+          in.vr_req[d] = 1;
+          in.vr_code[d] = $urandom_range(100, 255);
+          if ($urandom_range(0, 49) == 0) in.vr_code[d] = $urandom_range(0, 99);
+          wait_cycles[d] = $urandom_range(0, 60);
+        end
+      end
+      // The older directed cases set the state code alone and keep their voltage
+      if (boot_at_state) foreach (in.boot_vcode[d]) in.boot_vcode[d] = in.vcode[d];
+    endfunction
   endclass
 
   typedef enum int {
@@ -219,6 +322,32 @@ package cur_lim_tb_pkg;
 
     function longint unsigned cap_out(int d, int cap_max);
       return cap_valid[d] ? cap[d] : longint'(cap_max);
+    endfunction
+
+    // Messages of the outputs that differ from the model
+    string mismatches[$];
+
+    // Compare every output with the model
+    function void compare(logic [ND-1:0] peak_thr, cur_t [ND-1:0] dom_cur_pins,
+                          pwr_t [ND-1:0] dom_cap, pwr_t [ND-1:0] dom_sust_pwr,
+                          logic [ND-1:0] sust_active, bit check_caps, int driven_cap_max[ND]);
+      for (int d = 0; d < ND; d++) begin
+        if (peak_thr[d] !== (rail[d] | sock))
+          mismatches.push_back($sformatf("peak_thr[%0d] %b expected rail %b socket %b", d,
+                                         peak_thr[d], rail[d], sock));
+        if (dom_cur_pins[d] !== cur_t'(dom_cur[d]))
+          mismatches.push_back($sformatf("dom_cur[%0d] %0d expected %0d", d, dom_cur_pins[d],
+                                         dom_cur[d]));
+        if (check_caps && dom_cap[d] !== pwr_t'(cap_out(d, driven_cap_max[d])))
+          mismatches.push_back($sformatf("dom_cap[%0d] %0d expected %0d", d, dom_cap[d],
+                                         cap_out(d, driven_cap_max[d])));
+        if (dom_sust_pwr[d] !== pwr_t'(sust_pwr[d]))
+          mismatches.push_back($sformatf("dom_sust_pwr[%0d] %0d expected %0d", d, dom_sust_pwr[d],
+                                         sust_pwr[d]));
+        if (check_caps && sust_active[d] !== sust[d])
+          mismatches.push_back($sformatf("sust_active[%0d] %b expected %b", d, sust_active[d],
+                                         sust[d]));
+      end
     endfunction
 
     // Apply results that become visible in this cycle

@@ -63,8 +63,7 @@ module tb_cur_lim;
   int        since_bucket;
   int        min_bucket;
   bit        boot_at_state;
-  int        vr_rate;
-  int        vr_wait[ND];
+  regulator  vreg;
 
   task automatic fail(string what);
     errors++;
@@ -73,79 +72,23 @@ module tb_cur_lim;
 
   // Compare every output with the model
   task automatic check_outputs();
-    for (int d = 0; d < ND; d++) begin
-      if (peak_thr[d] !== (model.rail[d] | model.sock))
-        fail($sformatf("peak_thr[%0d] %b expected rail %b socket %b", d, peak_thr[d],
-                       model.rail[d], model.sock));
-      if (dom_cur[d] !== cur_t'(model.dom_cur[d]))
-        fail($sformatf("dom_cur[%0d] %0d expected %0d", d, dom_cur[d], model.dom_cur[d]));
-      if (check_caps && dom_cap[d] !== pwr_t'(model.cap_out(d, driven_cap_max[d])))
-        fail($sformatf("dom_cap[%0d] %0d expected %0d", d, dom_cap[d],
-                       model.cap_out(d, driven_cap_max[d])));
-      if (dom_sust_pwr[d] !== pwr_t'(model.sust_pwr[d]))
-        fail($sformatf("dom_sust_pwr[%0d] %0d expected %0d", d, dom_sust_pwr[d],
-                       model.sust_pwr[d]));
-      if (check_caps && sust_active[d] !== model.sust[d])
-        fail($sformatf("sust_active[%0d] %b expected %b", d, sust_active[d], model.sust[d]));
-    end
+    model.compare(peak_thr, dom_cur, dom_cap, dom_sust_pwr, sust_active, check_caps,
+                  driven_cap_max);
+    while (model.mismatches.size() > 0) fail(model.mismatches.pop_front());
     checks++;
   endtask
 
   task automatic drive();
-    glob = '0;
-    glob.peak_hyst = cur_t'(in.hyst);
-    glob.sust_window = 7'(in.sust_window);
-    glob.bucket_windows = 16'(in.bucket_windows);
+    glob = in.glob_pins();
     tick = '{window: in.window, period: 1'b0, bucket: in.bucket};
-    est.valid = in.est_valid;
-    est.core = core_idx_t'(in.est_core);
-    est.total = pwr_core_t'(in.est_total);
-    est.dyn = pwr_core_t'(in.est_dyn);
+    est = in.est_pins();
     plat = cur_t'(in.plat);
-    for (int d = 0; d < ND; d++) begin
-      dom_regs[d] = '0;
-      dom_regs[d].peak_limit = cur_t'(in.peak_limit[d]);
-      dom_regs[d].sust_limit = cur_t'(in.sust_limit[d]);
-      dom_regs[d].cap_min = pwr_t'(in.cap_min[d]);
-      dom_regs[d].cap_max = pwr_t'(in.cap_max[d]);
-      driven_cap_max[d] = in.cap_max[d];
-      dom_state[d] = '0;
-      dom_state[d].vcode = vcode_t'(in.vcode[d]);
-      dom_state[d].ratio = ratio_t'(d);
-      boot_vcode[d] = vcode_t'(in.boot_vcode[d]);
-      vr_req[d].req = in.vr_req[d];
-      vr_req[d].code = vcode_t'(in.vr_code[d]);
-      vr_rsp[d].ack = in.vr_ack[d];
-    end
-  endtask
-
-  // Regulator handshakes as the sequencer runs them. A request driven with its
-  // acknowledge in the last cycle was taken at the edge, so the state code now
-  // shows the requested code and the request is down. With vr_rate 0 only the
-  // directed cases move the handshakes.
-  task automatic regulator_step();
-    for (int d = 0; d < ND; d++) begin
-      if (vr_req[d].req && vr_rsp[d].ack) begin
-        in.vcode[d] = int'(vr_req[d].code);
-        in.vr_req[d] = 0;
-        vr_wait[d] = $urandom_range(0, 8);
-      end else if (vr_rate == 0) begin
-        continue;
-      end else if (vr_wait[d] > 0) begin
-        vr_wait[d]--;
-      end else if (in.vr_req[d]) begin
-        in.vr_ack[d] = 1;
-      end else if (in.vr_ack[d]) begin
-        in.vr_ack[d] = 0;
-      end else if ($urandom_range(0, 999) < vr_rate) begin
-        in.vr_req[d] = 1;
-        in.vr_code[d] = $urandom_range(100, 255);
-        if ($urandom_range(0, 49) == 0) in.vr_code[d] = $urandom_range(0, 99);
-        vr_wait[d] = $urandom_range(0, 60);
-      end
-    end
-    // The older directed cases set the state code alone and keep their voltage
-    if (boot_at_state) foreach (in.boot_vcode[d]) in.boot_vcode[d] = in.vcode[d];
+    dom_regs = in.dom_regs_pins();
+    driven_cap_max = in.cap_max;
+    dom_state = in.dom_state_pins();
+    boot_vcode = in.boot_vcode_pins();
+    vr_req = in.vr_req_pins();
+    vr_rsp = in.vr_rsp_pins();
   endtask
 
   // A reset drops every request, an acknowledge still high falls later
@@ -153,7 +96,7 @@ module tb_cur_lim;
     foreach (in.vr_req[d]) begin
       in.vr_req[d] = 0;
       vr_req[d].req = 1'b0;
-      vr_wait[d] = $urandom_range(0, 8);
+      vreg.wait_cycles[d] = $urandom_range(0, 8);
     end
   endtask
 
@@ -163,7 +106,7 @@ module tb_cur_lim;
       model.show(in);
       check_outputs();
     end
-    if (rst_n) regulator_step();
+    if (rst_n) vreg.step(in, vr_req, vr_rsp, boot_at_state);
     drive();
     if (rst_n) model.edge_step(in);
   endtask
@@ -596,7 +539,7 @@ module tb_cur_lim;
     win_left = 1000000;
     bucket_every = 1000;
     boot_at_state = 0;
-    vr_rate = 0;
+    vreg.rate = 0;
     in.est_valid = 0;
     in.hyst = 4;
     in.plat = 65535;
@@ -719,7 +662,7 @@ module tb_cur_lim;
   // Boot codes and regulator handshakes of a random phase
   task automatic random_rails(int phase);
     boot_at_state = 0;
-    vr_rate = (phase % 3 == 2) ? 0 : 2;
+    vreg.rate = (phase % 3 == 2) ? 0 : 2;
     for (int d = 0; d < ND; d++) begin
       in.boot_vcode[d] = $urandom_range(60, 255);
       if ($urandom_range(0, 7) == 0) in.boot_vcode[d] = 0;
@@ -1025,6 +968,7 @@ module tb_cur_lim;
   initial begin
     model = new();
     in = new();
+    vreg = new();
     errors = 0;
     checks = 0;
     window_count = 0;
@@ -1036,7 +980,7 @@ module tb_cur_lim;
     bucket_every = 2;
     est_rate = 20;
     boot_at_state = 1;
-    vr_rate = 0;
+    vreg.rate = 0;
     rst_n = 1'b0;
     in.est_valid = 0;
     in.est_core = 0;
@@ -1059,7 +1003,7 @@ module tb_cur_lim;
       in.vr_req[d] = 0;
       in.vr_code[d] = 0;
       in.vr_ack[d] = 0;
-      vr_wait[d] = 0;
+      vreg.wait_cycles[d] = 0;
     end
     drive();
     do_reset(5);
