@@ -61,45 +61,19 @@ module tb_therm;
 
   // Compare every output with the model
   task automatic check_outputs();
-    for (int i = 0; i < NS; i++) begin
-      if (temp[i] !== temp_t'(model.temp[i]))
-        fail($sformatf("temp[%0d] %h expected %h", i, temp[i], model.temp[i]));
-      if (warn[i] !== model.warn[i])
-        fail($sformatf("warn[%0d] %b expected %b", i, warn[i], model.warn[i]));
-      if (trip[i] !== model.trip[i])
-        fail($sformatf("trip[%0d] %b expected %b", i, trip[i], model.trip[i]));
-      if (fault[i] !== model.fault[i])
-        fail($sformatf("fault[%0d] %b expected %b", i, fault[i], model.fault[i]));
-    end
-    for (int d = 0; d < ND; d++) begin
-      if (dom_warn[d] !== model.dom_warn(d))
-        fail($sformatf("dom_warn[%0d] %b expected %b", d, dom_warn[d], model.dom_warn(d)));
-      if (dom_floor[d] !== model.dom_floor(d))
-        fail($sformatf("dom_floor[%0d] %b expected %b", d, dom_floor[d], model.dom_floor(d)));
-    end
-    if (prochot !== model.prochot) fail($sformatf("prochot %b expected %b", prochot,
-                                                  model.prochot));
+    model.compare(temp, warn, trip, fault, dom_warn, dom_floor, prochot);
+    while (model.mismatches.size() > 0) fail(model.mismatches.pop_front());
     checks++;
   endtask
 
   task automatic drive();
-    glob = '0;
-    glob.therm_hyst = temp_t'(in.hyst);
-    glob.sensor_min = temp_t'(in.smin);
-    glob.sensor_max = temp_t'(in.smax);
-    glob.stuck_buckets = 8'(in.stuck_buckets);
-    glob.stuck_delta = pwr_core_t'(in.stuck_delta);
+    glob = in.glob_pins();
     tick = '{window: 1'b0, period: 1'b0, bucket: in.bucket};
     prochot_n = in.prochot_n;
-    for (int i = 0; i < NS; i++) begin
-      sensor[i] = temp_t'(in.code[i]);
-      sensor_regs[i].warn = temp_t'(in.warn_thr[i]);
-      sensor_regs[i].trip = temp_t'(in.trip_thr[i]);
-      sensor_regs[i].mask = in.mask[i];
-      // Add random leakage on top, which the stuck rule must not see
-      core_leak[i] = pwr_core_t'($urandom_range(0, 65535 - (in.pwr[i] & 16'hFFFF)));
-      core_est[i] = pwr_core_t'(in.pwr[i]) + core_leak[i];
-    end
+    sensor = in.sensor_pins();
+    sensor_regs = in.sensor_regs_pins();
+    core_leak = in.random_leak_pins();
+    core_est = in.est_pins(core_leak);
   endtask
 
   // One cycle: check, drive, step the model over the coming edge

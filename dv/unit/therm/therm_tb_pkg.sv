@@ -8,6 +8,10 @@ package therm_tb_pkg;
   localparam int CPD = KpcDefaultCfg.CoresPerDomain;
   localparam int Filter = 4;
 
+  typedef temp_t [NS-1:0] temp_pins_t;
+  typedef sensor_regs_t [NS-1:0] sensor_regs_pins_t;
+  typedef pwr_core_t [NS-1:0] pwr_pins_t;
+
   // Inputs of one cycle
   class therm_inputs;
     int code[NS];
@@ -22,6 +26,47 @@ package therm_tb_pkg;
     int stuck_delta;
     bit bucket;
     bit prochot_n;
+
+    // Pin values of the registers and sensors
+    function glob_regs_t glob_pins();
+      glob_regs_t pins;
+      pins = '0;
+      pins.therm_hyst = temp_t'(hyst);
+      pins.sensor_min = temp_t'(smin);
+      pins.sensor_max = temp_t'(smax);
+      pins.stuck_buckets = 8'(stuck_buckets);
+      pins.stuck_delta = pwr_core_t'(stuck_delta);
+      return pins;
+    endfunction
+
+    function temp_pins_t sensor_pins();
+      temp_pins_t pins;
+      for (int i = 0; i < NS; i++) pins[i] = temp_t'(code[i]);
+      return pins;
+    endfunction
+
+    function sensor_regs_pins_t sensor_regs_pins();
+      sensor_regs_pins_t pins;
+      for (int i = 0; i < NS; i++) begin
+        pins[i].warn = temp_t'(warn_thr[i]);
+        pins[i].trip = temp_t'(trip_thr[i]);
+        pins[i].mask = mask[i];
+      end
+      return pins;
+    endfunction
+
+    // Random leakage on top of the power, which the stuck rule must not see
+    function pwr_pins_t random_leak_pins();
+      pwr_pins_t pins;
+      for (int i = 0; i < NS; i++) pins[i] = pwr_core_t'($urandom_range(0, 65535 - (pwr[i] & 16'hFFFF)));
+      return pins;
+    endfunction
+
+    function pwr_pins_t est_pins(pwr_pins_t leak);
+      pwr_pins_t pins;
+      for (int i = 0; i < NS; i++) pins[i] = pwr_core_t'(pwr[i]) + leak[i];
+      return pins;
+    endfunction
   endclass
 
   // Model written from the thermal specification, stepped once per cycle
@@ -103,6 +148,34 @@ package therm_tb_pkg;
       if (prochot) return 1;
       for (int j = 0; j < CPD; j++) if (trip[d*CPD+j] || fault[d*CPD+j]) return 1;
       return 0;
+    endfunction
+
+    // Compare every output with the model, a message for each mismatch
+    string mismatches[$];
+
+    function void compare(temp_pins_t temp_pins, logic [NS-1:0] warn_pins, logic [NS-1:0] trip_pins,
+                          logic [NS-1:0] fault_pins, logic [ND-1:0] dom_warn_pins,
+                          logic [ND-1:0] dom_floor_pins, logic prochot_pin);
+      for (int i = 0; i < NS; i++) begin
+        if (temp_pins[i] !== temp_t'(temp[i]))
+          mismatches.push_back($sformatf("temp[%0d] %h expected %h", i, temp_pins[i], temp[i]));
+        if (warn_pins[i] !== warn[i])
+          mismatches.push_back($sformatf("warn[%0d] %b expected %b", i, warn_pins[i], warn[i]));
+        if (trip_pins[i] !== trip[i])
+          mismatches.push_back($sformatf("trip[%0d] %b expected %b", i, trip_pins[i], trip[i]));
+        if (fault_pins[i] !== fault[i])
+          mismatches.push_back($sformatf("fault[%0d] %b expected %b", i, fault_pins[i], fault[i]));
+      end
+      for (int d = 0; d < ND; d++) begin
+        if (dom_warn_pins[d] !== dom_warn(d))
+          mismatches.push_back($sformatf("dom_warn[%0d] %b expected %b", d, dom_warn_pins[d],
+                                         dom_warn(d)));
+        if (dom_floor_pins[d] !== dom_floor(d))
+          mismatches.push_back($sformatf("dom_floor[%0d] %b expected %b", d, dom_floor_pins[d],
+                                         dom_floor(d)));
+      end
+      if (prochot_pin !== prochot)
+        mismatches.push_back($sformatf("prochot %b expected %b", prochot_pin, prochot));
     endfunction
 
     // Apply one clock edge with the inputs of the cycle before it
