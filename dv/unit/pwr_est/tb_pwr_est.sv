@@ -219,6 +219,24 @@ module tb_pwr_est;
              idle[0]);
   endtask
 
+  // Directed cases, run from one call so that the cycle code is generated once.
+  // Wake level 2, 0.5 W threshold: a thread at 0.4 W leaves idle.
+  typedef struct {
+    string what;
+    int    dyn;
+    int    limit;
+    int    thr;
+    bit    expect_idle;
+  } directed_case_t;
+
+  directed_case_t cases[5] = '{
+      '{"thread throttled to the wake level", 410, 2, 512, 1'b0},
+      '{"same activity at the full limit", 410, 15, 512, 1'b1},
+      '{"no events at the wake level", 0, 2, 512, 1'b1},
+      '{"no events, limit 0 in the window", 0, 0, 512, 1'b0},
+      '{"threshold 0 turns idle off", 0, 15, 0, 1'b0}
+  };
+
   initial begin
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -267,12 +285,9 @@ module tb_pwr_est;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Wake level 2, 0.5 W threshold: a thread at 0.4 W leaves idle
-    directed("thread throttled to the wake level", 410, 2, 512, 1'b0);
-    directed("same activity at the full limit", 410, 15, 512, 1'b1);
-    directed("no events at the wake level", 0, 2, 512, 1'b1);
-    directed("no events, limit 0 in the window", 0, 0, 512, 1'b0);
-    directed("threshold 0 turns idle off", 0, 15, 0, 1'b0);
+    foreach (cases[k]) begin
+      directed(cases[k].what, cases[k].dyn, cases[k].limit, cases[k].thr, cases[k].expect_idle);
+    end
 
     // Random deltas, weights, limits and thresholds
     fixed_dyn = -1;
