@@ -179,6 +179,39 @@ package droop_resp_tb_pkg;
       return 0;
     endfunction
 
+    // Compare the ports with the model
+    function void compare(bench_tally tally, resp_inputs in, droop_thr_t [ND-1:0] thr_pins,
+                          logic [ND-1:0] dom_stretch_pins, level_t [NC-1:0] stretch_pins,
+                          disp_t [NC-1:0] droop_lim_pins, logic [NC-1:0] droop_evt_pins);
+      for (int d = 0; d < ND; d++) begin
+        for (int l = 0; l < 3; l++) begin
+          tally.checks += 2;
+          if (int'(thr_pins[d].enter[l]) != enter[d][l])
+            tally.fail($sformatf("domain %0d enter[%0d] %0d, expected %0d", d, l,
+                                 thr_pins[d].enter[l], enter[d][l]));
+          if (int'(thr_pins[d].leave[l]) != leave[d][l])
+            tally.fail($sformatf("domain %0d leave[%0d] %0d, expected %0d", d, l,
+                                 thr_pins[d].leave[l], leave[d][l]));
+        end
+        tally.checks++;
+        if (dom_stretch_pins[d] !== dom_stretch(d))
+          tally.fail($sformatf("domain %0d stretch flag %0b, expected %0b", d, dom_stretch_pins[d],
+                               dom_stretch(d)));
+      end
+      for (int c = 0; c < NC; c++) begin
+        tally.checks += 3;
+        if (int'(stretch_pins[c]) != stretch[c])
+          tally.fail($sformatf("core %0d stretch %0d, expected %0d", c, stretch_pins[c],
+                               stretch[c]));
+        if (int'(droop_lim_pins[c]) != droop_lim(c, in))
+          tally.fail($sformatf("core %0d droop limit %0d, expected %0d", c, droop_lim_pins[c],
+                               droop_lim(c, in)));
+        if (droop_evt_pins[c] !== event_pulse[c])
+          tally.fail($sformatf("core %0d droop event %0b, expected %0b", c, droop_evt_pins[c],
+                               event_pulse[c]));
+      end
+    endfunction
+
     function void report();
       $display("coverage: rise %0d (jump %0d), release step %0d (hold 0: %0d)", n_rise, n_jump,
                n_step, n_step_hold0);

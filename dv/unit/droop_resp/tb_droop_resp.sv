@@ -77,38 +77,7 @@ module tb_droop_resp;
 
   // Compare every output with the model
   function automatic void compare();
-    for (int d = 0; d < ND; d++) begin
-      for (int l = 0; l < 3; l++) begin
-        tally.checks += 2;
-        if (int'(thr[d].enter[l]) != model.enter[d][l])
-          tally.fail(
-              $sformatf(
-              "domain %0d enter[%0d] %0d, expected %0d", d, l, thr[d].enter[l], model.enter[d][l]));
-        if (int'(thr[d].leave[l]) != model.leave[d][l])
-          tally.fail(
-              $sformatf(
-              "domain %0d leave[%0d] %0d, expected %0d", d, l, thr[d].leave[l], model.leave[d][l]));
-      end
-      tally.checks++;
-      if (dom_stretch[d] !== model.dom_stretch(d))
-        tally.fail(
-            $sformatf(
-            "domain %0d stretch flag %0b, expected %0b", d, dom_stretch[d], model.dom_stretch(d)));
-    end
-    for (int c = 0; c < NC; c++) begin
-      tally.checks += 3;
-      if (int'(stretch[c]) != model.stretch[c])
-        tally.fail($sformatf("core %0d stretch %0d, expected %0d", c, stretch[c], model.stretch[c]
-                   ));
-      if (int'(droop_lim[c]) != model.droop_lim(c, in))
-        tally.fail($sformatf(
-                   "core %0d droop limit %0d, expected %0d", c, droop_lim[c], model.droop_lim(c, in)
-                   ));
-      if (droop_evt[c] !== model.event_pulse[c])
-        tally.fail($sformatf(
-                   "core %0d droop event %0b, expected %0b", c, droop_evt[c], model.event_pulse[c]
-                   ));
-    end
+    model.compare(tally, in, thr, dom_stretch, stretch, droop_lim, droop_evt);
   endfunction
 
   // Check the response bound and the release rule without the model
