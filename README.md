@@ -560,6 +560,16 @@ missed target or a weakness found by a test, a probe or reasoning.
   domains at 20 MHz and in every domain at 40 MHz. The bubbles of the
   detector model can move the count by one next to the edge of the code, so
   a margin under one count (2.5 mV) also lets noise start a droop.
+  `kpc_droop_ring` measures the cause: every stretch release step moves the
+  four cores of a domain by 2 slots each in the same cycle (4.27 mV static),
+  and the plant rings 2.64 to 2.72 mV past the new level at 20 and 40 MHz,
+  0.62 of the step as its damping gives. No hold time, propagation ceiling,
+  droop action or throttle table settles the variant while level 1 acts,
+  because the 5 mV hysteresis needs a release of at least 4 mV. In a
+  testbench emulation, releasing one core at a time, at least 64 cycles
+  apart, rang 0.66 to 0.68 mV. That would need a release stagger within a
+  domain, which the specification's release rule (every core steps exactly
+  one hold time after its target falls) does not allow. It is not built.
 - Steady traffic triggers prediction 736 times in 10^6 cycles over 8 domains
   at the reset settings, at a cost of 0.0196% of the slots.
 - A droop release in throttle and both actions raises the dispatch limit of
