@@ -1,9 +1,35 @@
 // Sequencer ordering proof harness
 
+// Split the proof in tasks that each assume what the ones before them
+// proved. Task order proves the handshake, state and white-box checks, task
+// active the rail and code checks against the active table, and task kept
+// the rail checks against an unchanged table. Tasks active and kept check one
+// domain (CheckDom) and leave out the other domain's checks of their group,
+// which they do not need. A check that a task leaves to a later one is
+// compiled as a cover, which a prove task drops.
+`ifdef KPC_FV_ORDER
+`define KPC_FV_ORDER_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_ACTIVE_CHECK(dom, name, expr) name : cover (expr)
+`define KPC_FV_KEPT_CHECK(dom, name, expr) name : cover (expr)
+`elsif KPC_FV_ACTIVE
+`define KPC_FV_ORDER_CHECK(name, expr) name : assume (expr)
+`define KPC_FV_ACTIVE_CHECK(dom, name, expr) if (dom == CheckDom) name : assert (expr)
+`define KPC_FV_KEPT_CHECK(dom, name, expr) name : cover (expr)
+`elsif KPC_FV_KEPT
+`define KPC_FV_ORDER_CHECK(name, expr) name : assume (expr)
+`define KPC_FV_ACTIVE_CHECK(dom, name, expr) name : assume (expr)
+`define KPC_FV_KEPT_CHECK(dom, name, expr) if (dom == CheckDom) name : assert (expr)
+`else
+`define KPC_FV_ORDER_CHECK(name, expr) name : assert (expr)
+`define KPC_FV_ACTIVE_CHECK(dom, name, expr) name : assert (expr)
+`define KPC_FV_KEPT_CHECK(dom, name, expr) name : assert (expr)
+`endif
+
 module kpc_dvfs_seq_fv
   import kpc_pkg::*;
 #(
-    parameter int unsigned NumDom = 1
+    parameter int unsigned NumDom   = 1,
+    parameter int unsigned CheckDom = 0
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -258,101 +284,103 @@ module kpc_dvfs_seq_fv
 
     always_comb begin
       if (!rst_ni) begin
-        a_no_req_in_reset : assert (!vr_req[d].req && !cg_req[d].req);
+        `KPC_FV_ORDER_CHECK(a_no_req_in_reset, !vr_req[d].req && !cg_req[d].req);
       end
 
       // Keep the sequencer running while a request is open
       if (vr_req[d].req || cg_req[d].req) begin
-        a_req_while_active : assert (u_dut.active_q);
+        `KPC_FV_ORDER_CHECK(a_req_while_active, u_dut.active_q);
       end
 
       if (!first_q && rst_n_q && rst_ni) begin
         // Hold each request stable until its acknowledge
         if (vr_req_q[d].req && !ack_q[d]) begin
-          a_vr_held : assert (vr_req[d].req && vr_req[d].code == vr_req_q[d].code);
+          `KPC_FV_ORDER_CHECK(a_vr_held, vr_req[d].req && vr_req[d].code == vr_req_q[d].code);
         end
         if (cg_req_q[d].req && !lock_q[d]) begin
-          a_cg_held : assert (cg_req[d].req && cg_req[d].ratio == cg_req_q[d].ratio);
+          `KPC_FV_ORDER_CHECK(a_cg_held, cg_req[d].req && cg_req[d].ratio == cg_req_q[d].ratio);
         end
 
         // Drop after the acknowledge, raise again only after its release
         if (vr_req_q[d].req && ack_q[d]) begin
-          a_vr_drop : assert (!vr_req[d].req);
+          `KPC_FV_ORDER_CHECK(a_vr_drop, !vr_req[d].req);
         end
         if (cg_req_q[d].req && lock_q[d]) begin
-          a_cg_drop : assert (!cg_req[d].req);
+          `KPC_FV_ORDER_CHECK(a_cg_drop, !cg_req[d].req);
         end
         if (!vr_req_q[d].req && vr_req[d].req) begin
-          a_vr_launch_free : assert (!ack_q[d] && u_dut.active_q);
+          `KPC_FV_ORDER_CHECK(a_vr_launch_free, !ack_q[d] && u_dut.active_q);
         end
         if (!cg_req_q[d].req && cg_req[d].req) begin
-          a_cg_launch_free : assert (!lock_q[d] && u_dut.active_q);
+          `KPC_FV_ORDER_CHECK(a_cg_launch_free, !lock_q[d] && u_dut.active_q);
         end
 
         // Before the table switch, only raise a known rail and lower the clock
         if (!vr_req_q[d].req && vr_req[d].req && !active) begin
-          a_switch_volt_up : assert (rail_known_q[d] && vr_req[d].code > rail_q[d]);
+          `KPC_FV_ORDER_CHECK(a_switch_volt_up, rail_known_q[d] && vr_req[d].code > rail_q[d]);
         end
         if (!cg_req_q[d].req && cg_req[d].req && !active) begin
-          a_switch_clock_down : assert (!clock_known_q[d] || cg_req[d].ratio < clock_q[d]);
+          `KPC_FV_ORDER_CHECK(a_switch_clock_down,
+                              !clock_known_q[d] || cg_req[d].ratio < clock_q[d]);
         end
 
         // Raise the clock only onto an acknowledged rail of need plus guard
         if (!cg_req_q[d].req && cg_req[d].req && clock_known_q[d] &&
             cg_req[d].ratio > clock_q[d]) begin
-          a_raise_after_voltage :
-          assert (rail_known_q[d] && rail_low[d] >= need(vf_min_q[cg_req[d].ratio], vf_guard_q));
+          `KPC_FV_ORDER_CHECK(a_raise_after_voltage, rail_known_q[d] && rail_low[d] >= need(
+                              vf_min_q[cg_req[d].ratio], vf_guard_q));
         end
         // Start a clock of unknown ratio only on a rail above the table minimum
         if (!cg_req_q[d].req && cg_req[d].req && !clock_known_q[d]) begin
-          a_resync_clock_on_rail :
-          assert (rail_known_q[d] && rail_low[d] >= vf_min_q[cg_req[d].ratio]);
+          `KPC_FV_ORDER_CHECK(a_resync_clock_on_rail,
+                              rail_known_q[d] && rail_low[d] >= vf_min_q[cg_req[d].ratio]);
         end
       end
 
       // Request no code below the minimum of a ratio the clock may run at
       if (vr_req[d].req && clock_known_q[d]) begin
-        a_code_locked : assert (vr_req[d].code >= act_table[clock_q[d]]);
+        `KPC_FV_ACTIVE_CHECK(d, a_code_locked, vr_req[d].code >= act_table[clock_q[d]]);
       end
       if (vr_req[d].req && cg_req[d].req) begin
-        a_code_next : assert (vr_req[d].code >= act_table[cg_req[d].ratio]);
+        `KPC_FV_ACTIVE_CHECK(d, a_code_next, vr_req[d].code >= act_table[cg_req[d].ratio]);
       end
 
       // Keep the rail above the clock while the table has not moved
       if (rst_ni && table_kept_q && vf_table == vf_min_q && rail_known_q[d]) begin
         if (clock_known_q[d]) begin
-          a_rail_locked : assert (rail_low[d] >= vf_table[clock_q[d]]);
+          `KPC_FV_KEPT_CHECK(d, a_rail_locked, rail_low[d] >= vf_table[clock_q[d]]);
         end else begin
-          a_rail_unknown_clock : assert (rail_low[d] >= vf_table[NumRatios-1]);
+          `KPC_FV_ORDER_CHECK(a_rail_unknown_clock, rail_low[d] >= vf_table[NumRatios-1]);
         end
         if (cg_req[d].req) begin
-          a_rail_next : assert (rail_low[d] >= vf_table[cg_req[d].ratio]);
+          `KPC_FV_KEPT_CHECK(d, a_rail_next, rail_low[d] >= vf_table[cg_req[d].ratio]);
         end
       end
 
       // Keep the rail above the active table in every cycle, table writes included
       if (rst_ni && !first_q && rail_known_q[d]) begin
         if (clock_known_q[d]) begin
-          a_rail_active : assert (rail_low[d] >= act_table[clock_q[d]]);
+          `KPC_FV_ACTIVE_CHECK(d, a_rail_active, rail_low[d] >= act_table[clock_q[d]]);
         end else begin
-          a_rail_active_unknown : assert (rail_low[d] >= act_table[NumRatios-1]);
+          `KPC_FV_ORDER_CHECK(a_rail_active_unknown, rail_low[d] >= act_table[NumRatios-1]);
         end
         if (cg_req[d].req) begin
-          a_rail_active_next : assert (rail_low[d] >= act_table[cg_req[d].ratio]);
+          `KPC_FV_ACTIVE_CHECK(d, a_rail_active_next, rail_low[d] >= act_table[cg_req[d].ratio]);
         end
       end
 
       // Report what the acknowledges set
       if (rst_ni && rail_known_q[d]) begin
-        a_state_vcode : assert (dom_state[d].vcode == rail_q[d]);
+        `KPC_FV_ORDER_CHECK(a_state_vcode, dom_state[d].vcode == rail_q[d]);
       end
       if (rst_ni && clock_known_q[d]) begin
-        a_state_ratio : assert (dom_state[d].ratio == clock_q[d]);
+        `KPC_FV_ORDER_CHECK(a_state_ratio, dom_state[d].ratio == clock_q[d]);
       end
       if (rst_ni) begin
-        a_state_busy : assert (dom_state[d].f_busy == cg_req[d].req);
-        a_state_next :
-        assert (dom_state[d].ratio_next == (cg_req[d].req ? cg_req[d].ratio : dom_state[d].ratio));
+        `KPC_FV_ORDER_CHECK(a_state_busy, dom_state[d].f_busy == cg_req[d].req);
+        `KPC_FV_ORDER_CHECK(
+            a_state_next,
+            dom_state[d].ratio_next == (cg_req[d].req ? cg_req[d].ratio : dom_state[d].ratio));
       end
     end
   end
@@ -380,10 +408,10 @@ module kpc_dvfs_seq_fv
 
   always_comb begin
     if (rst_ni && !first_q) begin
-      i_act_table : assert (u_dut.vf_act_q == act_table);
-      i_act_rising : assert (rising(act_table));
+      `KPC_FV_ORDER_CHECK(i_act_table, u_dut.vf_act_q == act_table);
+      `KPC_FV_ORDER_CHECK(i_act_rising, rising(act_table));
       if (active) begin
-        i_act_is_prog : assert (vf_table == act_table);
+        `KPC_FV_ORDER_CHECK(i_act_is_prog, vf_table == act_table);
       end
     end
   end
@@ -399,26 +427,28 @@ module kpc_dvfs_seq_fv
 
     always_comb begin
       if (rst_ni && !first_q) begin
-        i_vr_req_phase : assert (vr_req[d].req == (v_hs == HsReq));
-        i_cg_req_phase : assert (cg_req[d].req == (f_hs == HsReq));
-        i_open_active :
-        assert (!(v_hs inside {HsReq, HsRel}) && !(f_hs inside {HsReq, HsRel}) || u_dut.active_q);
-        i_rail_vtop : assert (rail_known_q[d] == (sync != SyncVtop));
-        i_clock_sync : assert (clock_known_q[d] == (sync != SyncVtop && sync != SyncFboot));
+        `KPC_FV_ORDER_CHECK(i_vr_req_phase, vr_req[d].req == (v_hs == HsReq));
+        `KPC_FV_ORDER_CHECK(i_cg_req_phase, cg_req[d].req == (f_hs == HsReq));
+        `KPC_FV_ORDER_CHECK(
+            i_open_active,
+            !(v_hs inside {HsReq, HsRel}) && !(f_hs inside {HsReq, HsRel}) || u_dut.active_q);
+        `KPC_FV_ORDER_CHECK(i_rail_vtop, rail_known_q[d] == (sync != SyncVtop));
+        `KPC_FV_ORDER_CHECK(i_clock_sync,
+                            clock_known_q[d] == (sync != SyncVtop && sync != SyncFboot));
         if (sync == SyncVtop && vr_req[d].req) begin
-          i_vtop_code : assert (vr_req[d].code >= act_table[NumRatios-1]);
+          `KPC_FV_ORDER_CHECK(i_vtop_code, vr_req[d].code >= act_table[NumRatios-1]);
         end
         if (sync == SyncVtop) begin
-          i_vtop_no_clock : assert (!(f_hs inside {HsReq, HsRel}));
+          `KPC_FV_ORDER_CHECK(i_vtop_no_clock, !(f_hs inside {HsReq, HsRel}));
         end
         if (sync == SyncFboot && vr_req[d].req) begin
-          i_fboot_volt_top : assert (vr_req[d].code >= act_table[NumRatios-1]);
+          `KPC_FV_ORDER_CHECK(i_fboot_volt_top, vr_req[d].code >= act_table[NumRatios-1]);
         end
         if (u_dut.raise_q && cg_req[d].req && clock_known_q[d]) begin
-          i_raise_clock_down : assert (cg_req[d].ratio < clock_q[d]);
+          `KPC_FV_ORDER_CHECK(i_raise_clock_down, cg_req[d].ratio < clock_q[d]);
         end
         if (u_dut.raise_q && vr_req[d].req) begin
-          i_raise_volt_up : assert (rail_known_q[d] && vr_req[d].code > rail_q[d]);
+          `KPC_FV_ORDER_CHECK(i_raise_volt_up, rail_known_q[d] && vr_req[d].code > rail_q[d]);
         end
       end
     end
