@@ -18,7 +18,11 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-smtbmc yices
+phases: smtbmc --stbv yices
+serial: smtbmc yices
+surplus: smtbmc yices
+prove: smtbmc --stbv yices
+cover: smtbmc --stbv yices
 
 [script]
 phases: read_slang -D KPC_FV_PHASES kpc_pkg.sv kpc_alloc_search_stub.sv kpc_alloc_core_stub.sv kpc_alloc_dom_stub.sv kpc_alloc_claim.sv kpc_alloc.sv kpc_alloc_fv.sv --top kpc_alloc_fv

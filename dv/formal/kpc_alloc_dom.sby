@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang kpc_pkg.sv kpc_alloc_dom.sv kpc_alloc_dom_fv.sv --top kpc_alloc_dom_fv

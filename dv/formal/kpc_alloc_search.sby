@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang kpc_pkg.sv kpc_alloc_search.sv kpc_alloc_search_fv.sv --top kpc_alloc_search_fv

@@ -12,7 +12,7 @@ cover: depth 24
 
 [engines]
 prove: abc pdr
-rules: smtbmc yices
+rules: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

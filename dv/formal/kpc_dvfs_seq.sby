@@ -38,7 +38,7 @@ active2_0: smtbmc --stbv bitwuzla
 active2_1: smtbmc --stbv bitwuzla
 kept2_0: smtbmc --stbv bitwuzla
 kept2_1: smtbmc --stbv bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 order: read_slang -D KPC_FV_ORDER kpc_pkg.sv kpc_dvfs_fsm.sv kpc_dvfs_seq.sv kpc_dvfs_seq_fv.sv --top kpc_dvfs_seq_fv
