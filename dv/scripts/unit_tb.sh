@@ -41,6 +41,12 @@ if [ "$rolled" = all ] || [[ " $rolled " == *" $name "* ]]; then
   roll_flags=(--unroll-stmts 200)
 fi
 
+# Compile each testbench as one C++ file, with its large functions split.
+# One file needs no precompiled header and reads the headers once, and the
+# split keeps the long initial blocks of the benches, which become C++
+# coroutines, cheap to compile. Neither changes what the model computes.
+split_flags=(--output-split 0 --output-split-cfuncs 2000)
+
 # Report the CPU time of the children since the last call in REPLY
 cpu_mark=0
 cpu_step() {
@@ -52,8 +58,8 @@ cpu_step() {
 
 echo "build: tb_$name in $out"
 (cd "$root" && verilator -f dv/scripts/verilator_sim.f "${cov_flags[@]}" "${roll_flags[@]}" \
-  -j "${UNIT_BUILD_JOBS:-$(nproc)}" -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
-  "${args[@]}") > "$out/build.log" 2>&1 ||
+  "${split_flags[@]}" -j "${UNIT_BUILD_JOBS:-$(nproc)}" -Mdir "$out" -o "Vtb_$name" \
+  --top-module "tb_$name" "${args[@]}") > "$out/build.log" 2>&1 ||
   {
     tail -n 30 "$out/build.log"
     echo "TEST FAILED"
