@@ -25,7 +25,8 @@ for entry in "${benches[@]}"; do
     sources+=("$rtl/$file")
   done
   echo "sim: build $bench"
-  if ! verilator -f "$root/dv/scripts/verilator_sim.f" -j "${SIM_BUILD_JOBS:-4}" \
+  if ! python3 "$root/dv/formal/cpu_time.py" "$out/$bench.build.cpu" \
+    verilator -f "$root/dv/scripts/verilator_sim.f" -j "${SIM_BUILD_JOBS:-4}" \
     -Mdir "$out/$bench" -o V$bench --top-module "$bench" \
     "${sources[@]}" "$here/$bench.sv" >"$out/$bench.build.log" 2>&1; then
     tail -n 20 "$out/$bench.build.log"
@@ -33,12 +34,15 @@ for entry in "${benches[@]}"; do
     status=1
     continue
   fi
+  echo "sim: $bench built in $(cat "$out/$bench.build.cpu") s CPU"
   for seed in $seeds; do
     echo "sim: run $bench seed $seed"
     log=$out/$bench.seed$seed.log
-    "$out/$bench/V$bench" +verilator+seed+"$seed" >"$log" 2>&1
+    python3 "$root/dv/formal/cpu_time.py" "$out/$bench.seed$seed.cpu" \
+      "$out/$bench/V$bench" +verilator+seed+"$seed" >"$log" 2>&1
     code=$?
     grep -v "^-" "$log" | tail -n 3 | sed 's/^/  /'
+    echo "  $(cat "$out/$bench.seed$seed.cpu" 2>/dev/null || echo '?') s CPU"
     if [ $code -ne 0 ] || ! grep -q "TEST PASSED" "$log"; then
       status=1
     fi
