@@ -6,7 +6,8 @@ sizes: the order of the voltage and clock handshakes in ``kpc_dvfs_seq``, the
 paced release of the droop levels in ``kpc_droop_resp``, the averages, release
 masks and prediction level of ``kpc_droop_pred``, and the conservation
 of budget and the guarantees in ``kpc_alloc``. All four are proved for every
-depth, the last as four proofs that compose (see Allocator conservation).
+depth, the first and the last in several tasks that compose (see Sequencer
+ordering and Allocator conservation).
 Each proof has its own harness module, which
 instantiates the unit with a small configuration struct, constrains the
 inputs with immediate ``assume`` statements and checks the unit with
@@ -36,34 +37,36 @@ which the wall time on a shared machine overstates. The work directories and
 logs are placed in ``build/formal``.
 
 The second builds the four property testbenches, with ``SIM_BUILD_JOBS``
-compiler jobs (4 by default), and runs each on seeds 1, 2 and 3 (``SEEDS``).
+compiler jobs (4 by default), runs each on seeds 1, 2 and 3 (``SEEDS``), and
+prints the CPU time of every build and run.
 
 Results
 -------
 
-The CPU times below were measured on the shared 8-core build machine under a
-load of 32 to 48, each task in a run of its own with a raised timeout. Under
-such a load a task takes several times the CPU time it takes on a quiet
-machine (``kpc_alloc`` ``prove`` took 17 s of CPU at a load of about 10 and
-199 s here), so only times measured in the same run compare. The
-"before" column is the engine and depth each task had before the run-time
-work, the "after" column the present ones, and a dash means that the task
-did not change. The only change is the depth of the one-domain sequencer
-proof, about 40 s, measured in separate runs under a similar load. A full
-run of ``dv/formal/run.sh`` with ``FORMAL_JOBS=2`` under a load of 21 to 31
-passed every task in 16 minutes of wall time and 1,253 s of CPU, with
-``phases`` and ``surplus`` on bitwuzla (206 s and 97 s); with yices, as
-they are now, the same two tasks took 54 s and 113 s a few minutes later.
+The CPU times below were measured on the shared 8-core build machine at a
+load of 11 to 19, in two pairs of runs of ``dv/formal/run.sh``. In each pair
+the tasks as they were before the run-time work ("before") and the present
+tasks ("after") ran side by side with ``FORMAL_JOBS=1``, each pinned to a
+core of its own (``taskset -c 4`` and ``taskset -c 5``, swapped for the
+second pair), so that both saw the same load. The two figures of a cell are
+the two pairs. The figures of the split sequencer proof are given task by
+task in the order of the first column, with a semicolon between the pairs. A
+name in parentheses is the engine a task had before, where it changed. Only
+times measured side by side compare. The same task varies by up to a third
+from one run to the next on this machine (``serial``, which did not change,
+took 85 s and 117 s in the first pair), and under a heavy load a task takes
+several times the CPU time it takes on a quiet machine. Every task passed in
+all four runs, and every cover was reached at the same step before and
+after.
 
-Task ``rules`` of the predictor and the five covers added to its ``cover``
-task came after that run. Their times are from a later run of the three
-predictor tasks, one at a time, on the same shared machine at a load of
-about 25, in which ``prove`` took 4 s and the whole predictor proof 18 s of
-CPU.
+The tasks took 697 s and 725 s of CPU together before and 496 s and 516 s
+after. A run of the whole script with ``FORMAL_JOBS=2`` pinned to two cores
+(``taskset -c 4,5``) took 588 s of CPU and 1,030 s of wall time before, at a
+load of about 20, and 524 s and 531 s after, at a load of about 16.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 22 12 12 18
+   :widths: 20 16 20 16 14 14
 
    * - Proof and task
      - Engine
@@ -71,135 +74,164 @@ CPU.
      - CPU before
      - CPU after
      - Result
-   * - ``kpc_dvfs_seq`` ``prove``
-     - smtbmc, bitwuzla
+   * - ``kpc_dvfs_seq`` ``order``, ``active``, ``kept``
+     - smtbmc, bitwuzla, bit-vector state
      - 1 domain, full 64-entry table
-     - 316 s (k = 4)
-     - 275 s (k = 3)
-     - proved (k-induction, k = 3)
-   * - ``kpc_dvfs_seq`` ``prove2``
-     - smtbmc, bitwuzla
+     - 139 s, 140 s (one task ``prove``, smtbmc, bitwuzla, k = 3)
+     - 7, 47, 13; 5, 51, 13 s
+     - proved (k-induction, k = 1)
+   * - ``kpc_dvfs_seq`` ``order2``, ``active2_0``, ``active2_1``,
+       ``kept2_0``, ``kept2_1``
+     - smtbmc, bitwuzla, bit-vector state
      - 2 domains, full table
-     - 417 s (k = 4)
-     - \-
-     - proved (k-induction, k = 4)
+     - 252 s, 275 s (one task ``prove2``, smtbmc, bitwuzla, k = 4)
+     - 13, 46, 44, 15, 18; 13, 51, 52, 14, 17 s
+     - proved (k-induction, k = 1)
    * - ``kpc_dvfs_seq`` ``cover``
-     - smtbmc, bitwuzla
+     - smtbmc, yices
      - 1 domain
-     - 25 s
-     - \-
+     - 16 s, 11 s (bitwuzla)
+     - 3 s, 3 s
      - every cover reached by step 11
    * - ``kpc_droop_resp`` ``level``
      - abc pdr
      - 1 domain of 4 cores
-     - 6 s
-     - \-
+     - 3 s, 3 s
+     - 4 s, 3 s
      - proved (unbounded)
    * - ``kpc_droop_resp`` ``action``
      - abc pdr
      - 1 domain of 4 cores
-     - 4 s
-     - \-
+     - 2 s, 3 s
+     - 2 s, 3 s
      - proved (unbounded)
    * - ``kpc_droop_resp`` ``cover``
      - smtbmc, yices
      - 1 domain of 4 cores
-     - 2 s
-     - \-
+     - 1 s, 1 s
+     - 1 s, 1 s
      - every cover reached by step 8
    * - ``kpc_droop_pred`` ``prove``
      - abc pdr
      - 1 domain of 4 cores
-     - 4 s
-     - \-
+     - 2 s, 2 s
+     - 2 s, 2 s
      - proved (unbounded)
    * - ``kpc_droop_pred`` ``rules``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - 1 domain of 4 cores
-     - none (new task)
-     - 11 s
+     - 7 s, 9 s (yices)
+     - 7 s, 8 s
      - proved (k-induction, k = 1)
    * - ``kpc_droop_pred`` ``cover``
      - smtbmc, yices
      - 1 domain of 4 cores
-     - 3 s
-     - 3 s (5 covers added)
+     - 2 s, 2 s
+     - 2 s, 2 s
      - every cover reached by step 11
    * - ``kpc_alloc`` ``phases``
-     - smtbmc, yices
+     - smtbmc, yices, bit-vector state
      - 2 partitions by 2 cores, 1 domain, stages as contracts
-     - 344 s
-     - \-
+     - 42 s, 40 s (yices)
+     - 32 s, 38 s
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``serial``
      - smtbmc, yices
      - as ``phases``, with its checks assumed
-     - 173 s
-     - \-
+     - 85 s, 118 s
+     - 117 s, 113 s
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``surplus``
      - smtbmc, yices
-     - as ``phases``, with the checks of ``phases`` and ``serial`` assumed
-     - 160 s
-     - \-
+     - as ``phases``, with the checks of ``phases`` and ``serial``
+       assumed
+     - 107 s, 82 s
+     - 95 s, 99 s
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``prove``
-     - smtbmc, yices
+     - smtbmc, yices, bit-vector state
      - as ``phases``, with the checks of the three tasks above assumed
-     - 199 s
-     - \-
+     - 10 s, 11 s (yices)
+     - 6 s, 6 s
      - proved (k-induction, k = 1)
    * - ``kpc_alloc`` ``cover``
-     - smtbmc, yices
+     - smtbmc, yices, bit-vector state
      - as ``phases``
-     - 12 s
-     - \-
+     - 9 s, 6 s (yices)
+     - 7 s, 7 s
      - every cover reached by step 22
    * - ``kpc_alloc_search`` ``prove``
-     - smtbmc, bitwuzla
+     - smtbmc, yices
      - 2 partitions
-     - 6 s
-     - \-
+     - 4 s, 3 s (bitwuzla)
+     - 2 s, 2 s
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_search`` ``cover``
-     - smtbmc, bitwuzla
+     - smtbmc, yices
      - 2 partitions
-     - 3 s
-     - \-
+     - 3 s, 2 s (bitwuzla)
+     - 1 s, 1 s
      - every cover reached by step 16
    * - ``kpc_alloc_core`` ``prove``
      - smtbmc, bitwuzla
      - 2 partitions by 2 cores
-     - 9 s
-     - \-
+     - 4 s, 5 s
+     - 4 s, 5 s
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``prove``
      - smtbmc, bitwuzla
      - 1 domain of 2 cores
-     - 8 s
-     - \-
+     - 4 s, 4 s
+     - 5 s, 4 s
      - proved (k-induction, k = 4)
    * - ``kpc_alloc_dom`` ``cover``
-     - smtbmc, bitwuzla
+     - smtbmc, yices
      - 1 domain of 2 cores
-     - 11 s
-     - \-
+     - 5 s, 8 s (bitwuzla)
+     - 3 s, 3 s
      - every cover reached by step 22
 
-Nearly all of the time is spent in one solver call per proof, the first
-induction step of the deepest unrolling, and the base case takes a few
-percent of it. The other engines and depths that were tried cost as much or
-more: yices on the sequencer ``prove`` task (stopped after 288 s), depth 2
-and depth 4 on the same task (306 s and 316 s, both proved), and bitwuzla on
-``kpc_alloc`` ``prove`` (200 s) and ``serial`` (stopped after 246 s).
-Bitwuzla closed ``phases`` in 183 s and ``surplus`` in 123 s under the heavy
-load, which looked like a gain over the 344 s and 160 s of yices, but the
-quieter run above showed yices faster on ``phases`` and level on
-``surplus``, so both stay on yices. Task
-``prove2`` also closes at depth 3, in 403 s against 417 s at depth 4 in the
-same run, too small a difference to change it. In a run under a load of
-45 it was stopped at 1,800 s of wall time after 491 s of CPU. On a free core
-it needs 450 to 540 s, which is why the default ``FORMAL_TIMEOUT`` is 900 s.
+Nearly all of the time of a proof task goes into one solver call, the
+induction step, and the time of that call depends on the solver and on the
+encoding of the model in ways that no rule predicts. Each task therefore
+keeps the combination that was fastest side by side. The bit-vector state
+encoding (``smtbmc --stbv``) with yices took 33 to 39 s on ``phases``
+against 44 to 47 s with the default encoding, and 6 to 8 s on ``kpc_alloc``
+``prove`` against 13 to 14 s, but 408 s on ``surplus`` against 102 s, and
+``serial`` was stopped after more than 190 s. With bitwuzla it was faster on
+every sequencer task that was compared (42 to 58 s against 55 to 68 s on
+``active``, 45 to 50 s against 58 to 66 s on ``active2_1``). Yices took 3 to
+4 s on the sequencer ``cover`` task against 14 to 17 s for bitwuzla, and 3 s
+on the domain stage ``cover`` task against 7 to 8 s.
+
+These were slower and were not kept, each measured once: boolector on
+``phases`` (stopped after 336 s), abc pdr on ``phases`` (stopped after 185
+s), bitwuzla on ``phases`` (100 s) and on ``kpc_alloc`` ``prove`` (117 s),
+yices restarted for every check (``--noincr``, 40 s on ``phases``), the
+model synthesized to gates (``--syn``, 113 s on ``phases``), yices without
+unrolling (21 s on ``phases`` but stopped after 446 s on ``surplus``), and
+yices on the sequencer tasks (21 s on ``order``, 100 s on ``order2``, and
+stopped after 383 s on the one-domain proof as a single task on the
+bit-vector encoding). Earlier runs had found abc pdr on the one-domain
+sequencer proof and bitwuzla on ``serial`` slower as well.
+
+Splitting the allocator tasks further would not pay. In ``serial`` and
+``surplus`` nearly all of the time goes into one check each
+(``i_serial_sum`` and ``i_surplus_sum``), and the other checks of these
+tasks close in under a second once it is assumed. The cover tasks stop as
+soon as every cover is reached, so a lower cover depth would not save time.
+
+The longest task, ``serial``, needs about 85 to 120 s of CPU. The default
+``FORMAL_TIMEOUT`` of 900 s leaves room for a loaded machine, on which the
+wall time was up to three and a half times the CPU time in these runs.
+
+The property simulations did not change. Their four builds took 44 s of CPU
+without a compiler cache at a load of about 20 and 56 s at a load of about
+16, and 22 s with an empty ``ccache`` (``OBJCACHE=ccache``), because the
+Verilator runtime compiled for the first testbench is then taken from the
+cache by the other three, which take about 3 s each. The twelve runs take
+3.5 to 4 s. Sharing one build between the four testbenches would save little
+more than these 3 s builds, so they stay apart.
 
 A task cannot be split into property groups that each assume the others one
 cycle late, as a way to run them in parallel. SymbiYosys moves every delayed
@@ -210,9 +242,10 @@ proves anything.
 Sequencer ordering
 ------------------
 
-The harness ``kpc_dvfs_seq_fv`` runs the sequencer with one domain (task
-``prove``) or two (task ``prove2``). Every input is free in every cycle,
-within these constraints:
+The harness ``kpc_dvfs_seq_fv`` runs the sequencer with one domain (tasks
+``order``, ``active`` and ``kept``) or two (tasks ``order2``, ``active2_0``,
+``active2_1``, ``kept2_0`` and ``kept2_1``). Every input is free in every
+cycle, within these constraints:
 
 * The regulator and the clock generator follow the four-phase protocol and
   nothing more: ``ack`` (``lock``) rises only while ``req`` is high and falls
@@ -281,10 +314,41 @@ sequencer's handshake and resynchronization phases to the tracked rail and
 clock, for example that the rail is known exactly when the domain has left
 ``VTOP``, that its active table equals the tracked one and is
 non-decreasing, and that during the raise every open request raises the rail
-or lowers the clock. They are proved like the assertions above and make the whole set
-inductive, so the proof is complete for every depth. With one domain the set
-is 2-inductive, and task ``prove`` runs at depth 3, where it closes fastest.
-Task ``prove2`` runs at depth 4.
+or lowers the clock. They are proved like the assertions above and make the
+whole set 1-inductive, so every task runs k-induction at depth 1 and the
+proof is complete for every depth.
+
+The checks are proved in three groups, and each task assumes the groups
+proved before it, in the same way as the allocator proof:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Tasks
+     - Prove
+     - Assume
+   * - ``order``, ``order2``
+     - The white-box invariants, ``a_resync_clock_on_rail`` and every
+       assertion of the table above except the six below
+     - Nothing beyond the constraints
+   * - ``active``, ``active2_0``, ``active2_1``
+     - ``a_rail_active``, ``a_rail_active_next``, ``a_code_locked`` and
+       ``a_code_next`` of one domain
+     - The checks of ``order``
+   * - ``kept``, ``kept2_0``, ``kept2_1``
+     - ``a_rail_locked`` and ``a_rail_next`` of one domain
+     - The checks of ``order`` and ``active`` for every domain
+
+A two-domain task of the last two groups proves the checks of one domain
+(the suffix, set through the parameter ``CheckDom``) and leaves out the
+other domain's checks of its group, which its induction does not need. No
+group assumes a group proved after it, so in the first cycle in which any
+check failed, the failing check of the earliest group would contradict the
+proof of its task. Every check is still proved under the same constraints.
+The split pays because the solver spends nearly all of its time on the four
+rail checks against the active table, and closes them faster one domain at
+a time with the other checks assumed.
 
 Left out: the timeout output, ``dom_held_o``, the decision rules beyond the
 ordering they guarantee, and the choice of target. ``vf_guard`` is held
@@ -703,7 +767,7 @@ that had acknowledged the top code and was disabled before its boot clock
 step, with the table then raised while disabled, launched the boot or floor
 clock request on the old rail when enabled again. The sequencer now repeats
 the top-code voltage handshake in that state before any clock request, and
-``a_resync_clock_on_rail`` is proved in tasks ``prove`` and ``prove2``. The
+``a_resync_clock_on_rail`` is proved in tasks ``order`` and ``order2``. The
 unit testbench replays the case as ``fboot_table_raise``.
 
 A core whose map entry names a partition that the build does not have (2 to
