@@ -311,7 +311,7 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        and acknowledged first, the active copy switches only then, and
        STATUS.DVFS_ACTIVE rises in the cycle after the switch. The monitor
        checks every cycle against the table in force and never disarms.
-     - Sequencer proof ``a_rail_active`` (tasks ``prove`` and ``prove2``,
+     - Sequencer proof ``a_rail_active`` (tasks ``active``, ``active2_0`` and ``active2_1``,
        table writes between disable and enable free) and its SVA twin,
        ``slow_vf_reenable`` (raised, lowered and mixed tables),
        ``slow_dvfs_storm`` (a new table in two of three disable and enable
