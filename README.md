@@ -204,13 +204,14 @@ estimated at about 35 minutes on 8 cores, over the 30-minute aim.
 ### Formal
 
 Results of `make formal`, details in `doc/formal.rst`. CPU times are from
-runs on the shared build machine at a load of 21 to 31; under a heavier load
-the same tasks took up to ten times the CPU time.
+runs on the shared build machine at a load of 21 to 31 (the sequencer rows
+from one `make formal` with 3 tasks at a time beside other builds); under a
+heavier load the same tasks took up to ten times the CPU time.
 
 | Property | Size | Result | CPU |
 | --- | --- | --- | --- |
-| Sequencer ordering: voltage before a frequency raise, rail never below the active table's minimum of the locked (and requested) ratio in every cycle with table writes between disable and enable free, four-phase order | 1 domain, full V/F table | proved, k-induction at k = 3 | 268 s |
-| The same | 2 domains | proved, k-induction at k = 4 | 430 s |
+| Sequencer ordering: voltage before a frequency raise, rail never below the active table's minimum of the locked (and requested) ratio in every cycle with table writes between disable and enable free, four-phase order | 1 domain, full V/F table | proved, k-induction at k = 1 in three tasks (handshake and state checks, then the checks against the active table and against an unchanged table, each assuming the groups proved before it) | 79 s (order 8, active 52, kept 19) |
+| The same | 2 domains | proved, k-induction at k = 1 in five tasks (the table checks one domain per task) | 176 s (order2 18, active2 61 and 58, kept2 20 and 19) |
 | Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 11 s |
 | Prediction level: rise only to the entry level while enabled and never at a threshold of 960 or more (out of reach of 15 slots per core), one level per hold time at most, exactly one hold time after a level change when never over since | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 4 s |
 | Prediction rules, one edge at a time: input register and pin history, mask count, both accumulator updates exact and without overflow (the masked load with its saturation), settle onto a constant input from either side without passing it and stay there, bounds, no rise after a masked update, the domain rise from whole slots, the threshold compare and the level table | 1 domain of 4 cores, any hold time, averages under legal shifts | proved, k-induction at k = 1 | 11 s (whole predictor proof 18 s, measured later on the same shared machine at a load of about 25) |
