@@ -84,17 +84,33 @@ $(TB_BIN): $(TB_DEPS) $(COV_F) dv/coverage/tb_off.vlt
 	@mkdir -p $(TB_OBJ)
 	verilator $(VERILATOR_SIM_FLAGS) $(VERILATOR_TB_FLAGS) -Mdir $(TB_OBJ) -o Vkpc_tb
 
-## tb-plain: the top-level testbench without coverage, for the mutant builds
+## tb-plain: the top-level testbench without coverage, for the mutant builds,
+## with only the tests that PLAIN_TESTS names if it is set
 tb-plain: $(PLAIN_BIN)
 
 # Fix the number of C++ files whatever JOBS is, so that a mutant build finds
 # the unchanged testbench classes in ccache
 PLAIN_GROUPS ?= 2
+PLAIN_TESTS  ?=
 
-$(PLAIN_BIN): $(TB_DEPS)
+# Read a reduced test list ahead of dv/tests. The test classes take most of
+# the compile time, and a mutant build runs only the tests of its row.
+PLAIN_LIST := $(BUILD)/tb_plain_tests/kpc_test_list.svh
+ifneq ($(strip $(PLAIN_TESTS)),)
+PLAIN_LIST_FLAGS := +incdir+$(dir $(PLAIN_LIST))
+PLAIN_LIST_DEP   := $(PLAIN_LIST)
+endif
+
+.PHONY: plain-list
+plain-list:
+	$(PYTHON) dv/scripts/plain_test_list.py $(PLAIN_LIST) $(PLAIN_TESTS)
+
+$(PLAIN_LIST): plain-list ;
+
+$(PLAIN_BIN): $(TB_DEPS) $(PLAIN_LIST_DEP)
 	@mkdir -p $(PLAIN_OBJ)
-	verilator -f dv/scripts/verilator_sim.f -j $(JOBS) --output-groups $(PLAIN_GROUPS) $(VERILATOR_TB_FLAGS) \
-		-Mdir $(PLAIN_OBJ) -o Vkpc_tb
+	verilator -f dv/scripts/verilator_sim.f -j $(JOBS) --output-groups $(PLAIN_GROUPS) $(PLAIN_LIST_FLAGS) \
+		$(VERILATOR_TB_FLAGS) -Mdir $(PLAIN_OBJ) -o Vkpc_tb
 
 test-top: $(TB_BIN)
 	bash dv/scripts/run_top_tests.sh $(TB_BIN) dv/tests/top_tests.txt $(BUILD)/top

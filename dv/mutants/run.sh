@@ -54,7 +54,7 @@ run_test() {
       return 1
       ;;
     top | model)
-      (cd "$tree" && make --no-print-directory tb-plain BUILD="$tree/build" JOBS="$build_jobs") > "$log.build" 2>&1 || return 125
+      (cd "$tree" && make --no-print-directory tb-plain BUILD="$tree/build" JOBS="$build_jobs" PLAIN_TESTS="$plain_tests") > "$log.build" 2>&1 || return 125
       args=${args//@OUT@/$tree/build}
       # shellcheck disable=SC2086
       (cd "$tree" && timeout "$limit" "$tree/build/tb_plain/Vkpc_tb" +TEST="$name" +SEED="$seed" $args) > "$log" 2>&1
@@ -158,6 +158,11 @@ export -f run_row
 
 rows=$(grep -vE '^[[:space:]]*(#|$)' "$table")
 [ -n "$rows" ] || { echo "mutants: FAILED, no rows in $table"; exit 1; }
+
+# Build the top-level testbench with the tests of every row, whichever rows run
+plain_tests=$(echo "$rows" | cut -f9 | while read -r spec; do specs_of "$spec"; done |
+  awk -F: '$1 == "top" || $1 == "model" {print $2}' | sort -u | tr '\n' ' ')
+export plain_tests
 if [ -n "$only" ]; then
   rows=$(echo "$rows" | awk -F'\t' -v ids=" $only " 'index(ids, " " $1 " ")')
 fi
@@ -185,7 +190,7 @@ copy_tree "$out/base"
 specs=$(echo "$rows" | cut -f9 | while read -r spec; do specs_of "$spec"; done | sort -u)
 if grep -qE '^(top|model):' <<< "$specs"; then
   start=$(date +%s)
-  (cd "$out/base" && make --no-print-directory tb-plain BUILD="$out/base/build" JOBS="$cpus") > "$out/base_build.log" 2>&1 ||
+  (cd "$out/base" && make --no-print-directory tb-plain BUILD="$out/base/build" JOBS="$cpus" PLAIN_TESTS="$plain_tests") > "$out/base_build.log" 2>&1 ||
     { echo "mutants: FAILED, the testbench does not build without a fault, log $out/base_build.log"; exit 1; }
   cpu_seconds "$out/base_build.times"
   echo "mutants: testbench built without a fault ($(($(date +%s) - start)) s, $REPLY s CPU)"
