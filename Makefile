@@ -89,8 +89,10 @@ $(TB_BIN): $(TB_DEPS) $(COV_F) dv/coverage/tb_off.vlt
 tb-plain: $(PLAIN_BIN)
 
 # Fix the number of C++ files whatever JOBS is, so that a mutant build finds
-# the unchanged testbench classes in ccache
-PLAIN_GROUPS ?= 2
+# the unchanged files in ccache. At 16 each large file of the design is
+# compiled alone, and a fault that keeps the design's variables recompiles
+# one or two of them.
+PLAIN_GROUPS ?= 16
 PLAIN_TESTS  ?=
 
 # Read a reduced test list ahead of dv/tests. The test classes take most of
