@@ -23,6 +23,9 @@ build_jobs=${MUTANT_BUILD_JOBS:-$(((cpus + jobs - 1) / jobs))}
 # Roll the loops of every unit testbench: a mutant build writes no coverage,
 # and its catching test is checked to pass on the unchanged tree the same way
 export UNIT_BUILD_JOBS=$build_jobs COVERAGE=0 UNIT_ROLLED=${UNIT_ROLLED:-all}
+# Compile the current-limit and thermal testbenches at -O0. At -O1 their
+# C++ takes several times longer to compile than their runs take at -O0.
+export UNIT_UNOPT=${UNIT_UNOPT-cur_lim therm}
 export root out limit build_jobs
 
 # Copy the tree a test needs, outside the repository's own build folder

@@ -41,10 +41,17 @@ if [ "$rolled" = all ] || [[ " $rolled " == *" $name "* ]]; then
   roll_flags=(--unroll-stmts 200)
 fi
 
+# Compile the testbenches listed in UNIT_UNOPT without optimization. Their
+# C++ takes minutes at -O1 and their runs take seconds.
+opt_flags=()
+if [[ " ${UNIT_UNOPT:-} " == *" $name "* ]]; then
+  opt_flags=(-CFLAGS -O0)
+fi
+
 echo "build: tb_$name in $out"
 (cd "$root" && verilator -f dv/scripts/verilator_sim.f "${cov_flags[@]}" "${roll_flags[@]}" \
-  -j "${UNIT_BUILD_JOBS:-$(nproc)}" -Mdir "$out" -o "Vtb_$name" --top-module "tb_$name" \
-  "${args[@]}") > "$out/build.log" 2>&1 ||
+  "${opt_flags[@]}" -j "${UNIT_BUILD_JOBS:-$(nproc)}" -Mdir "$out" -o "Vtb_$name" \
+  --top-module "tb_$name" "${args[@]}") > "$out/build.log" 2>&1 ||
   {
     tail -n 30 "$out/build.log"
     echo "TEST FAILED"
