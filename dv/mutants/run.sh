@@ -46,7 +46,11 @@ run_test() {
   read -r kind name seed args <<< "${spec//:/ }"
   case $kind in
     unit)
-      (cd "$tree" && SEEDS="${seed:-1}" timeout "$limit" bash "dv/unit/$name/run.sh" "$tree/build/unit/$name") > "$log" 2>&1
+      # Stop at the first testbench of the unit that fails
+      mkdir -p "$tree/build/unit"
+      rm -f "$tree/build/unit/$name.failed"
+      (cd "$tree" && UNIT_FAILED="$tree/build/unit/$name.failed" SEEDS="${seed:-1}" timeout "$limit" \
+        bash "dv/unit/$name/run.sh" "$tree/build/unit/$name") > "$log" 2>&1
       rc=$?
       [ $rc -eq 124 ] && return 124
       # A unit testbench may build at several sizes, each with its own log

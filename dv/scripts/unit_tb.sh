@@ -13,6 +13,20 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 # shellcheck source=dv/scripts/runner_lib.sh
 source "$root/dv/scripts/runner_lib.sh"
 
+# Skip this testbench once an earlier one of the same unit has failed, if
+# UNIT_FAILED names a marker file. The mutant run needs only the first
+# failure of a unit.
+if [ -n "${UNIT_FAILED:-}" ] && [ -e "$UNIT_FAILED" ]; then
+  echo "skip: tb_$name, an earlier testbench of this unit failed"
+  echo "TEST FAILED"
+  exit 1
+fi
+mark_failed() {
+  if [ -n "${UNIT_FAILED:-}" ]; then
+    touch "$UNIT_FAILED"
+  fi
+}
+
 # Name the sources relative to the tree, so that the generated C++ does not
 # depend on where the tree is and ccache can share objects between the
 # mutant copies
@@ -54,6 +68,7 @@ echo "build: tb_$name in $out"
   --top-module "tb_$name" "${args[@]}") > "$out/build.log" 2>&1 ||
   {
     tail -n 30 "$out/build.log"
+    mark_failed
     echo "TEST FAILED"
     exit 1
   }
@@ -74,6 +89,7 @@ done
 if [ $status -eq 0 ]; then
   echo "TEST PASSED"
 else
+  mark_failed
   echo "TEST FAILED"
 fi
 exit $status
