@@ -205,6 +205,74 @@ package droop_path_tb_pkg;
     endfunction
   endclass
 
+  localparam int HistoryDepth = 8;
+
+  // One record per cycle for the latency checks
+  typedef struct {
+    int count[NC];
+    int enter[ND][3];
+    bit en;
+    int action;
+    int droop_disp[4];
+    bit monotone;
+    bit in_reset;
+  } history_t;
+
+  // Latency checks of one cycle, a message for each failure
+  class latency_check;
+    string failures[$];
+
+    static function int required_level(int count, int enter[ND][3], int d);
+      int lvl;
+      lvl = 0;
+      for (int l = 0; l < 3; l++) if (count < enter[d][l]) lvl = l + 1;
+      return lvl;
+    endfunction
+
+    // Stretch by edge 2 and dispatch by edge 3 after the code is sampled, returns the number
+    // of checks made
+    function int check(history_t hist[HistoryDepth], longint unsigned cycle_count,
+                       int reset_quiet, logic rst_ni, level_t [NC-1:0] stretch,
+                       disp_t [NC-1:0] dispatch);
+      history_t code_s;
+      history_t cmp_s;
+      history_t code_d;
+      history_t cmp_d;
+      history_t now;
+      bit clean;
+      int checks;
+      checks = 0;
+      if (cycle_count < 5) return checks;
+      now = hist[(cycle_count-1)%HistoryDepth];
+      code_s = hist[(cycle_count-3)%HistoryDepth];
+      cmp_s = now;
+      code_d = hist[(cycle_count-4)%HistoryDepth];
+      cmp_d = hist[(cycle_count-2)%HistoryDepth];
+      clean = (reset_quiet == 0);
+      for (int k = 1; k <= 5; k++) if (hist[(cycle_count-k)%HistoryDepth].in_reset) clean = 0;
+      if (!clean || !rst_ni) return checks;
+      for (int c = 0; c < NC; c++) begin
+        int lvl;
+        lvl = required_level(code_s.count[c], cmp_s.enter, c / CPD);
+        if (cmp_s.en && cmp_s.action != 1 && lvl > 0) begin
+          checks++;
+          if (int'(stretch[c]) < lvl)
+            failures.push_back($sformatf("core %0d stretch %0d two edges after a level %0d code",
+                                         c, stretch[c], lvl));
+        end
+        lvl = required_level(code_d.count[c], cmp_d.enter, c / CPD);
+        if (cmp_d.en && cmp_d.action != 0 && lvl > 0 && now.monotone) begin
+          checks++;
+          if (int'(dispatch[c]) > now.droop_disp[lvl])
+            failures.push_back($sformatf(
+                               "core %0d dispatch %0d three edges after a level %0d code, limit %0d",
+                               c, dispatch[c], lvl, now.droop_disp[lvl]));
+        end
+      end
+      return checks;
+    endfunction
+  endclass
+
   // Settings of one path episode
   class path_episode;
     rand int unsigned cycles;

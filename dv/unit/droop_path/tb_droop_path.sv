@@ -9,7 +9,6 @@ module tb_droop_path;
 
   localparam int DefaultEpisodes = 30;
   localparam int MaxErrors = 20;
-  localparam int HistoryDepth = 8;
   localparam int DispatchReset = KpcDefaultCfg.DispatchReset;
 
   logic                        clk;
@@ -79,17 +78,6 @@ module tb_droop_path;
   initial clk = 1'b0;
   always #1.25 clk = ~clk;
 
-  // One record per cycle for the latency checks
-  typedef struct {
-    int count[NC];
-    int enter[ND][3];
-    bit en;
-    int action;
-    int droop_disp[4];
-    bit monotone;
-    bit in_reset;
-  } history_t;
-
   resp_inputs      rin;
   ramp_inputs      pin;
   resp_model       resp;
@@ -109,6 +97,7 @@ module tb_droop_path;
   int              episodes;
   int              resets;
   int              reset_quiet;
+  latency_check    latency;
 
   function automatic void fail(string what);
     errors++;
@@ -159,52 +148,10 @@ module tb_droop_path;
     hist[cycle_count%HistoryDepth] = h;
   endfunction
 
-  function automatic int required_level(int count, int enter[ND][3], int d);
-    int lvl;
-    lvl = 0;
-    for (int l = 0; l < 3; l++) if (count < enter[d][l]) lvl = l + 1;
-    return lvl;
-  endfunction
-
   // Stretch by edge 2 and dispatch by edge 3 after the code is sampled
   function automatic void check_latency();
-    history_t code_s;
-    history_t cmp_s;
-    history_t code_d;
-    history_t cmp_d;
-    history_t now;
-    bit clean;
-    if (cycle_count < 5) return;
-    now = hist[(cycle_count-1)%HistoryDepth];
-    code_s = hist[(cycle_count-3)%HistoryDepth];
-    cmp_s = now;
-    code_d = hist[(cycle_count-4)%HistoryDepth];
-    cmp_d = hist[(cycle_count-2)%HistoryDepth];
-    clean = (reset_quiet == 0);
-    for (int k = 1; k <= 5; k++) if (hist[(cycle_count-k)%HistoryDepth].in_reset) clean = 0;
-    if (!clean || !rst_ni) return;
-    for (int c = 0; c < NC; c++) begin
-      int lvl;
-      lvl = required_level(code_s.count[c], cmp_s.enter, c / CPD);
-      if (cmp_s.en && cmp_s.action != 1 && lvl > 0) begin
-        latency_checks++;
-        if (int'(stretch[c]) < lvl)
-          fail($sformatf("core %0d stretch %0d two edges after a level %0d code", c, stretch[c], lvl
-               ));
-      end
-      lvl = required_level(code_d.count[c], cmp_d.enter, c / CPD);
-      if (cmp_d.en && cmp_d.action != 0 && lvl > 0 && now.monotone) begin
-        latency_checks++;
-        if (int'(dispatch[c]) > now.droop_disp[lvl])
-          fail($sformatf(
-               "core %0d dispatch %0d three edges after a level %0d code, limit %0d",
-               c,
-               dispatch[c],
-               lvl,
-               now.droop_disp[lvl]
-               ));
-      end
-    end
+    latency_checks += latency.check(hist, cycle_count, reset_quiet, rst_ni, stretch, dispatch);
+    while (latency.failures.size() > 0) fail(latency.failures.pop_front());
   endfunction
 
   // Compare the ports with the models
@@ -424,6 +371,7 @@ module tb_droop_path;
     resp = new();
     ramp = new(DispatchReset);
     ep   = new();
+    latency = new();
     foreach (fe[c]) fe[c] = new();
     errors = 0;
     resets = 0;
