@@ -37,6 +37,12 @@ package alloc_tb_pkg;
   localparam int WorstCycles = 1024;
   localparam int LateAvgCycles = 714;
 
+  // Port arrays of the unit
+  typedef part_regs_t [NP-1:0] part_pins_t;
+  typedef part_idx_t [NC-1:0] core_map_pins_t;
+  typedef pwr_core_t [NC-1:0] core_pins_t;
+  typedef pwr_t [ND-1:0] dom_pins_t;
+
   // One allocation: the active registers and the unit inputs around its strobe
   class alloc_case;
     string name;
@@ -91,6 +97,60 @@ package alloc_tb_pkg;
         dom_cap[d]  = PwrMax;
         dom_sust[d] = PwrMax;
       end
+    endfunction
+
+    // Pin values of the active registers and inputs of the case
+    function glob_regs_t glob_pins();
+      glob_regs_t pins;
+      pins              = '0;
+      pins.cap_en       = 1'b1;
+      pins.policy       = policy_e'(policy);
+      pins.parts_in_use = 4'(parts_in_use);
+      pins.socket_limit = pwr_t'(socket_limit);
+      pins.headroom     = 8'(headroom);
+      return pins;
+    endfunction
+
+    function part_pins_t part_pins();
+      part_pins_t pins;
+      for (int p = 0; p < NP; p++) begin
+        pins[p].demand    = pwr_t'(demand[p]);
+        pins[p].weight    = 8'(weight[p]);
+        pins[p].guarantee = pwr_t'(guarantee[p]);
+        pins[p].cap       = pwr_t'(cap[p]);
+        pins[p].rank      = part_idx_t'(rank[p]);
+      end
+      return pins;
+    endfunction
+
+    function core_map_pins_t core_map_pins();
+      core_map_pins_t pins;
+      for (int c = 0; c < NC; c++) pins[c] = part_idx_t'(core_map[c]);
+      return pins;
+    endfunction
+
+    function core_pins_t core_leak_pins();
+      core_pins_t pins;
+      for (int c = 0; c < NC; c++) pins[c] = pwr_core_t'(core_leak[c]);
+      return pins;
+    endfunction
+
+    function core_pins_t core_avg_pins();
+      core_pins_t pins;
+      for (int c = 0; c < NC; c++) pins[c] = pwr_core_t'(core_avg[c]);
+      return pins;
+    endfunction
+
+    function dom_pins_t dom_cap_pins();
+      dom_pins_t pins;
+      for (int d = 0; d < ND; d++) pins[d] = pwr_t'(dom_cap[d]);
+      return pins;
+    endfunction
+
+    function dom_pins_t dom_sust_pins();
+      dom_pins_t pins;
+      for (int d = 0; d < ND; d++) pins[d] = pwr_t'(dom_sust[d]);
+      return pins;
     endfunction
 
     // Print the case so that a failure can be reproduced by hand

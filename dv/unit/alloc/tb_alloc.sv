@@ -60,27 +60,12 @@ module tb_alloc;
 
   // Drive the active registers of one case
   function automatic void apply(alloc_case cs);
-    glob              = '0;
-    glob.cap_en       = 1'b1;
-    glob.policy       = policy_e'(cs.policy);
-    glob.parts_in_use = 4'(cs.parts_in_use);
-    glob.socket_limit = pwr_t'(cs.socket_limit);
-    glob.headroom     = 8'(cs.headroom);
-    for (int p = 0; p < NP; p++) begin
-      part[p].demand    = pwr_t'(cs.demand[p]);
-      part[p].weight    = 8'(cs.weight[p]);
-      part[p].guarantee = pwr_t'(cs.guarantee[p]);
-      part[p].cap       = pwr_t'(cs.cap[p]);
-      part[p].rank      = part_idx_t'(cs.rank[p]);
-    end
-    for (int c = 0; c < NC; c++) begin
-      core_map[c]  = part_idx_t'(cs.core_map[c]);
-      core_leak[c] = pwr_core_t'(cs.core_leak[c]);
-    end
-    for (int d = 0; d < ND; d++) begin
-      dom_cap[d]  = pwr_t'(cs.dom_cap[d]);
-      dom_sust[d] = pwr_t'(cs.dom_sust[d]);
-    end
+    glob       = cs.glob_pins();
+    part       = cs.part_pins();
+    core_map   = cs.core_map_pins();
+    core_leak  = cs.core_leak_pins();
+    dom_cap    = cs.dom_cap_pins();
+    dom_sust   = cs.dom_sust_pins();
     plat_limit = pwr_t'(cs.plat_limit);
   endfunction
 
@@ -90,7 +75,7 @@ module tb_alloc;
   endfunction
 
   function automatic void load_averages(alloc_case cs);
-    for (int c = 0; c < NC; c++) core_avg[c] = pwr_core_t'(cs.core_avg[c]);
+    core_avg = cs.core_avg_pins();
   endfunction
 
   function automatic alloc_result capture();
