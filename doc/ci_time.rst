@@ -84,7 +84,6 @@ These were tried and not kept:
   28.6 against 4.0 CPU-seconds), which costs more than it saves on a row.
 * The one-domain sequencer proof on ``abc pdr`` did not finish in 400 s
   (392 CPU-seconds), against 275 CPU-seconds with k-induction on bitwuzla.
-  No proof task changed.
 
 Measured times
 --------------
@@ -217,14 +216,100 @@ unit testbenches. Both runners now start the longest jobs first, so that the
 cores are not left waiting on one long job at the end of a stage. The
 top-level runner starts the runs with a cycle budget of 500,000 or more,
 largest first, and then the rest in list order, and still reports every
-verdict in list order. The unit runner starts the current-limit, allocator,
-droop-response and droop-path testbenches first, whose builds take longest.
+verdict in list order. The unit runner starts the allocator, droop-path,
+droop-response and current-limit testbenches first, whose builds take
+longest.
 Neither change alters what a run does or checks.
 
-Running the proofs, the elaboration and the mutants beside the tests, in one
-``.ci/run`` with stages in the background, was also written and tried on 2
-cores. Each stage kept its CPU time, and the proofs passed beside the tests,
-but neither of the two timing runs finished on the shared machine, and on 8
-cores that order would run about 32 compilers and proof tasks at once,
-whose memory peak was not measured against the 24 GB of the machine. It was
-not kept.
+Proofs beside the other stages
+------------------------------
+
+``.ci/run`` now starts ``make formal`` right after lint, in a session of its
+own at low priority (``nice -n 5``), with one proof task at a time for every
+4 cores. The proofs need no testbench build and little memory, so they take
+the cores that the test and mutant stages leave idle in their tails. The
+run waits for them after the mutants, prints their log and fails on any
+result but a pass. Their CPU time is reported on a line of its own and
+added to the total once. The elaboration and the mutants still run after
+the tests, because the mutant stage compiles as many testbenches at once as
+the test stage.
+
+Cheaper testbench code
+----------------------
+
+Profiles of the longest top-level runs showed the time spent in the
+testbench rather than in the design: message strings formatted in every
+cycle and thrown away when the check passed, an associative array of
+register values read several times per cycle by the models, and values
+read through class handles once per core where once per domain would do.
+Each was changed to do the same work once (messages are formatted only when
+a check fails, the register mirror keeps a flat array beside its maps, the
+domain values are copied once per cycle). The stimulus and the checks are
+the same, and the changed tests print the same verdicts and figures.
+
+The unit testbenches of the current limiter, thermal unit, estimator and
+droop response drove, compared and stepped their models in code that
+Verilator copied into every call site. That code now sits in class methods,
+which are generated once. Every unit testbench is compiled as one C++ file
+with its large functions split (``--output-split 0 --output-split-cfuncs
+2000``), which needs no precompiled header.
+
+The sequencer proof was split into three groups of checks, each proved at
+k = 1 with the groups before it assumed (handshake and state checks first,
+then the checks against the active table, then those against an unchanged
+table), and each task's solver was chosen by measured CPU time. The proofs
+stay unbounded. ``doc/formal.rst`` gives the tasks.
+
+The mutant run builds its top-level testbench with only the tests that the
+table names (``PLAIN_TESTS``, list written by
+``dv/scripts/plain_test_list.py``), in 16 C++ files so that a row recompiles
+only the files its fault changes, and stops a unit catching test at the
+first of its testbenches that fails, which is already a kill.
+
+Complete runs
+-------------
+
+Each run below is a ``.ci/run`` from a clean clone with an empty HOME and
+``CI=true``. The 2-core runs were pinned with ``taskset -c 0,1`` while
+other builds ran on the other 6 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Commit, cores
+     - Total
+     - Test stage
+     - Mutants
+     - Proofs
+     - Lint, elab, coverage
+     - Total CPU
+   * - Before these changes (proofs beside the stages only), 2 cores
+     - 3,466 s
+     - 1,926 s, 2,964 CPU-s
+     - 1,526 s, 2,870 CPU-s
+     - 715 s, 646 CPU-s
+     - 26 CPU-s
+     - 6,506 s
+   * - Top-level testbench and first unit testbench changes, 2 cores
+     - 2,974 s
+     - 1,579 s, 2,306 CPU-s
+     - 1,368 s, 2,555 CPU-s
+     - 670 s, 623 CPU-s
+     - 28 CPU-s
+     - 5,511 s
+   * - Every change above, 8 cores, other builds beside it
+     - 1,066 s
+     - 706 s, 1,958 CPU-s
+     - 338 s, 1,208 CPU-s
+     - 235 s, 418 CPU-s
+     - 23 CPU-s
+     - 3,608 s
+
+The top-level runs took 1,801 CPU-seconds before the testbench changes and
+1,238 after them, on the same 2 cores. The one-file unit builds, the split
+sequencer proof and the mutant builds came after the second run. Measured
+alone on 6 shared cores, the unit testbenches then took 474 CPU-seconds
+(about 760 before) and ``make formal`` 555 (about 640 before). CPU-seconds
+on 8 busy cores come out higher than on 2 for the same work, so compare the
+totals of runs on the same number of cores only.

@@ -178,28 +178,16 @@ reset timebase unless the test says otherwise.
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 33 rows: 30 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +578.1 ps worst setup slack, 0 of 86,638 endpoints violating (rail check voltage to the sustained limit power), 407,613 cells with the predictor and the counters on macros (+464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
 
-`bash .ci/run` (lint, test, elab, coverage, formal and mutants) passes from a
-clean clone of the release with an empty HOME and `CI=true`, pinned to 2 cores
-with `taskset -c 0,1`, in 5,351 s and 9,782 CPU-seconds: lint to 20 s,
-test to 2,657 s (4,740 CPU-seconds), elab to 2,680 s, coverage to 2,687 s,
-formal to 3,327 s (1,174) and mutants to 5,351 s (3,822). A second run, of
-the present commit with droop prediction, used the other 6 cores for its
-first 3,435 s, and the same stages took about twice the CPU time of earlier
-runs on the idle machine (test 4,740 against 2,219 CPU-seconds), so the
-figure overstates an idle 2-core machine. That second run passed in 3,435 s
-and 12,286 CPU-seconds on 6 cores (test to 1,644 s, formal to 2,147 s,
-mutants to 3,435 s, 36 mutant rows).
-
-The final commit of the predictor's closure was run on the idle 8-core
-machine from a clean clone (empty HOME, `CI=true`) without a pin. Lint took
-17 s and `make test` finished at 906 s (4,955 CPU-seconds, 10 unit
-testbenches and 160 top-level runs passed, 4 known failures), `make elab` at
-925 s. `make coverage` then failed, because no simulation elaborated the
-flop branch of the RAM wrapper. The RAM wrapper's unit testbench was added,
-and in that clone `make coverage` passed in 126 s, and `make formal` (397 s)
-and `make mutants` (1,031 s, 33 rows: 30 killed, 2 proved equivalent, 1 waived, 0 survivors) were run by hand, 4 jobs each, side by side. No
-complete `.ci/run` of the final commit has been made, so its time is
-estimated at about 35 minutes on 8 cores, over the 30-minute aim.
+`bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
+beside the other stages) passes from a clean clone with an empty HOME and
+`CI=true`. Pinned to 2 cores with `taskset -c 0,1`, while other builds used
+the other 6 cores, a commit with the cheaper top-level testbench passed in
+2,974 s and 5,511 CPU-seconds (test stage to 1,589 s, mutants to 2,974 s,
+the proofs 670 s beside them), against 3,466 s and 6,506 CPU-seconds just
+before the testbench changes. On all 8 cores, with other builds beside it, the run with every CPU cut
+passed in 1,066 s and 3,608 CPU-seconds (test stage to 717 s, mutants to
+1,066 s, the proofs 235 s beside them). `doc/ci_time.rst` gives
+each stage and what was changed.
 
 ### Formal
 
@@ -432,9 +420,9 @@ Release 1.0 is commit 165ec11 ("Give the layouts of the last four units and
 state release 1.0"), whose RTL and tests are those of b3f4726. Every feature
 of the requirements is built in it, no known data corruption or hang is
 open, and these checks pass on it. The commits after it add droop
-prediction, which is not yet closed (see Added after release 1.0), so the
-layout and gate-level figures below are those of the release, not of the
-present RTL.
+prediction, closed with its own layouts, gate-level runs and synthesis (see
+Layout and Added after release 1.0). The figures in the table below are
+those of the release.
 
 | Check | Figure | Target |
 | --- | --- | --- |
@@ -518,10 +506,6 @@ three rows.
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
 
-- Droop prediction is not closed: `kpc_alloc` and `kpc_pwr_est`, whose
-  netlists changed with the wider global register struct, have not been
-  laid out again (see Layout), and the CI time with the feature is over its
-  aims (see below).
 - Several prediction cover bins are hit in one test only and only once or
   twice: every entry and level in the throttle action, the quiet disable and
   the collision of a dispatch rise with a stretch fall (`ind_pred_enable`),
@@ -615,12 +599,10 @@ missed target or a weakness found by a test, a probe or reasoning.
   sustained-limit and thermal units. Two later draws added M32 (current
   limits) and M33 (thermal unit) to bring it back to 30, and the predictor's
   draw added M34 to M36.
-- `.ci/run` pinned to 2 cores took 5,351 s on the release commit, over the
-  aim of 60 minutes, while a second CI run shared the machine. With droop
-  prediction the test stage alone took 906 s and 4,955 CPU-seconds on the
-  idle 8-core machine, so the whole run is over the 30-minute aim on 8 cores
-  and, at about 7,000 CPU-seconds, over the 60-minute aim on 2 cores. The
-  test runners now start the longest jobs first; no build time has been cut.
+- The CI time is measured on this machine only. The 2-core figure (2,974 s)
+  was taken with other builds on the other 6 cores, and the run before the
+  last CPU cuts. The 8-core figure (1,066 s) also shared the machine with other builds. No
+  run on an idle machine was made.
 - Mutant M21 is waived (reason in `dv/mutants/waivers.txt`). It is
   equivalent in Verilator only, because Verilator maps an out-of-range write
   onto element 0. M15 is proved equivalent at 4 partitions by 4 cores, where
