@@ -498,8 +498,10 @@ on two single-port macros with no write mask, simulated from macro models
 size (see Area); `make pnr` passes for the predictor and for every unit
 whose netlist changed (see Layout); `make gate`, `make gate-smoke` and
 `make gate-throttle` pass on the new netlist; the prediction
-cover groups are in the test plan; and the mutant table has the predictor's
-three rows.
+cover groups are in the test plan; the mutant table has the predictor's
+three rows; and `.ci/run` passes inside its aims in the runs of the CI
+section (1,066 s on 8 cores, 2,974 s pinned to 2, each with other builds on
+the machine).
 
 ## Known issues
 
