@@ -33,6 +33,52 @@ message for each, grow into megabytes of C++ that way. The thermal bench is
 9.4 MB of C++ for a few hundred lines of design, and its runs take under a
 second.
 
+The top-level runs are the largest item of the test stage. A run spends
+most of its time in the design and its line coverage counters, and the rest
+in the testbench classes and the Verilator scheduler. The shares below come
+from a ``perf`` profile of every test of ``dv/tests/top_tests.txt`` on the
+coverage build (first seed of each test, 12 seconds each), weighted with the
+CPU time of the test over the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Part of a run
+     - Before (%)
+     - After (%)
+   * - Design and probe modules, with line coverage
+     - 49.2
+     - 67.4
+   * - Class handle reference counts
+     - 17.0
+     - 3.3
+   * - Environment and plant models
+     - 11.8
+     - 10.7
+   * - Message formatting, string allocation
+     - 5.4
+     - 1.0
+   * - Associative arrays
+     - 4.7
+     - 1.2
+   * - Verilator scheduler and wide operations
+     - 4.0
+     - 6.7
+   * - Register mirror, droop model and cover collector
+     - 2.7
+     - 3.8
+   * - Independent models and test classes
+     - 2.5
+     - 3.3
+   * - Other
+     - 2.7
+     - 2.5
+
+The coverage counters alone make a run about 40 % slower than on the plain
+testbench (``pwr_loop_settle`` 101 against 71 CPU-seconds before the changes
+below).
+
 What was changed
 ----------------
 
@@ -74,6 +120,31 @@ bench for the first two, the estimator bench for M07), which kills each of
 them. Their top-level test stays in the table after it. The estimator bench
 does not kill M09, so that row keeps only its top-level test.
 
+The top-level testbench classes do less work in every cycle. Nothing that
+a test drives or checks changed.
+
+* Verilator copies a class handle, with an atomic reference count up and
+  down, for every field read through it. The environment drove the event
+  deltas, strobe, slots and droop code of every core field by field through
+  the model handles, which took about a fifth of every run. Each core's pins
+  now come from one call to its model, and the plant step reads the ratio,
+  the rail minimum and the voltage of each domain once. The test monitors
+  that run every cycle read the pins through a local interface handle
+  instead of the environment's.
+* The register mirror answered each read with three associative lookups,
+  and the models read it many times a cycle. It now keeps a flat copy of
+  the values, updated wherever the mirror changes.
+* A few checks that run every cycle built their message before the test,
+  as in ``check(ok, $sformatf(...))``, and the sequencer check formatted a
+  message prefix for every domain in every cycle. They now count the check
+  and format the message only on a failure. Write any new per-cycle check
+  in that form.
+
+Every run of the list was compared with the run of the unchanged testbench.
+The logs came out the same apart from Verilator's timing lines and the
+output folder that two tests name, and so did the coverage data of every run
+and the traces of ``pwr_est_trace`` and ``pwr_pi_scipy``, byte for byte.
+
 These were tried and not kept:
 
 * Hierarchical Verilation (``--hierarchical`` with a ``hier_block`` for each
@@ -82,6 +153,15 @@ These were tried and not kept:
 * ``-O0`` halves the compile time of the plain top-level testbench (85
   against 169 CPU-seconds) but makes its runs 7 times slower (``slow_telem``
   28.6 against 4.0 CPU-seconds), which costs more than it saves on a row.
+* ``-CFLAGS "-O2 -march=x86-64"`` in place of ``-O1`` made the plain runs
+  about 9 % faster (14 tests, run in pairs), and the whole list on the
+  coverage build took 1,131 against 1,153 CPU-seconds (at a load of 18
+  against 10). The cold coverage build took 947 against 485 CPU-seconds,
+  and the cold plain build 610 against 250. Every mutant row rebuilds part
+  of the plain testbench, so the compile time counts more than once.
+* Verilator's ``-O3`` and ``-finline-small-functions`` changed the run time
+  by less than the spread between runs (91.2 against 90.3 and 88.2 against
+  86.0 CPU-seconds over 10 and 14 tests).
 * The one-domain sequencer proof on ``abc pdr`` did not finish in 400 s
   (392 CPU-seconds), against 275 CPU-seconds with k-induction on bitwuzla.
   No proof task changed.
@@ -133,6 +213,83 @@ The largest pieces of the test stage:
      - 213, 138, 115, 52
      - as above
 
+
+The top-level runs before and after the testbench changes, on the coverage
+build. The first row was measured with the runner, one list after the other
+at a load of about 20 and 10. For the second, each test was run on both
+builds at the same time, one on each of 2 cores, at a load of 14 to 20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - Piece
+     - CPU before (s)
+     - CPU after (s)
+     - Command
+   * - Top-level runs, all 164
+     - 1,731
+     - 1,153
+     - ``TEST_JOBS=2 taskset -c 4-7 bash dv/scripts/run_top_tests.sh build/tb/Vkpc_tb dv/tests/top_tests.txt build/top``
+   * - Top-level runs, all 164, in pairs
+     - 2,075
+     - 1,243
+     - each run as in the runner, ``taskset -c 6`` and ``taskset -c 7``
+   * - Of the first row, ``slow_peak_current`` (32 seeds),
+       ``pwr_loop_settle_up``, ``pwr_loop_settle``, ``slow_dvfs_storm`` (2),
+       ``slow_sock_false`` (2), ``pwr_alloc_latency``
+     - 330, 102, 101, 54, 49, 42
+     - 203, 79, 75, 37, 30, 32
+     - from the ``.result`` files
+   * - Top-level testbench with coverage, cold
+     - 375
+     - 485
+     - ``OBJCACHE= make tb JOBS=2``, at a load of about 4 and 11, the C++ is
+       35.8 and 35.6 MB
+
+Each change was measured on the plain testbench, with the builds before and
+after it run side by side on 2 cores (``taskset -c 6`` and ``taskset -c 7``)
+over the tests it affects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - Change
+     - CPU before (s)
+     - CPU after (s)
+     - Tests
+   * - Pins of a core from one call to its model
+     - 117.1
+     - 81.4
+     - ``pwr_alloc_latency``, ``pred_target_step_20``, ``slow_dvfs_storm``,
+       ``slow_sustained``, ``ind_pred_count``, ``ind_alloc_pi_busy``,
+       ``slow_peak_current``, ``pwr_alloc_random``, ``kpc_droop_step_test``,
+       seed 1 each
+   * - Flat copy of the register mirror
+     - 82.3
+     - 76.8
+     - the same
+   * - Messages of per-cycle checks formatted only on a failure
+     - 80.3
+     - 69.9
+     - the same
+   * - Domain values read once per cycle in the plant step
+     - 63.7
+     - 60.4
+     - the same
+   * - Local interface handle in the test monitors, bucket model and
+       zero-code checks
+     - 52.1
+     - 42.9
+     - ``ind_droop_count``, ``ind_idle_zero``, ``ind_lim_bucket_short``,
+       ``slow_peak_current``, ``slow_sock_late_step``, ``slow_telem``,
+       ``ind_lim_vcode0``, ``ind_reset_droop``, ``ind_lim_peak``, seed 1
+       each
+
+The model checks passed on the traces of the new list run. The mutant run
+and a full ``.ci/run`` were not run again after these changes. The mutant run uses the same testbench classes, so its
+base runs and top-level rows should gain in the same proportion.
 
 The mutant run was measured with ``MUTANTS="<rows>" MUTANT_JOBS=2 taskset -c
 6,7 bash dv/mutants/run.sh <dir>``, so on 2 cores, in five runs that
