@@ -286,9 +286,8 @@ over the tests it affects.
        ``ind_lim_vcode0``, ``ind_reset_droop``, ``ind_lim_peak``, seed 1
        each
 
-The model checks passed on the traces of the new list run. The mutant run
-and a full ``.ci/run`` were not run again after these changes. The mutant run uses the same testbench classes, so its
-base runs and top-level rows should gain in the same proportion.
+The model checks passed on the traces of the new list run. The complete
+runs at the end of this page include these changes.
 
 The mutant run was measured with ``MUTANTS="<rows>" MUTANT_JOBS=2 taskset -c
 6,7 bash dv/mutants/run.sh <dir>``, so on 2 cores, in five runs that
@@ -394,15 +393,7 @@ the test stage.
 Cheaper testbench code
 ----------------------
 
-Profiles of the longest top-level runs showed the time spent in the
-testbench rather than in the design: message strings formatted in every
-cycle and thrown away when the check passed, an associative array of
-register values read several times per cycle by the models, and values
-read through class handles once per core where once per domain would do.
-Each was changed to do the same work once (messages are formatted only when
-a check fails, the register mirror keeps a flat array beside its maps, the
-domain values are copied once per cycle). The stimulus and the checks are
-the same, and the changed tests print the same verdicts and figures.
+The top-level testbench changes are described under What was changed.
 
 The unit testbenches of the current limiter, thermal unit, estimator and
 droop response drove, compared and stepped their models in code that
