@@ -82,8 +82,9 @@ below).
 What was changed
 ----------------
 
-The plain testbench used by the mutant builds is always split into 2 groups
-(``PLAIN_GROUPS`` in the Makefile). It was split by ``JOBS`` before, so the
+The plain testbench used by the mutant builds is always split into the same
+number of groups (``PLAIN_GROUPS`` in the Makefile, 2 at first and 16 now,
+see Cheaper testbench code). It was split by ``JOBS`` before, so the
 base build of the mutant run (8 jobs on an 8-core machine) and the row builds
 (2 jobs each) produced different files, and ccache never found the test
 classes of a row. Now a row whose mutation leaves the root header alone
