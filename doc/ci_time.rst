@@ -36,13 +36,48 @@ second.
 What was changed
 ----------------
 
-The plain testbench used by the mutant builds is always split into 2 groups
-(``PLAIN_GROUPS`` in the Makefile). It was split by ``JOBS`` before, so the
-base build of the mutant run (8 jobs on an 8-core machine) and the row builds
-(2 jobs each) produced different files, and ccache never found the test
-classes of a row. Now a row whose mutation leaves the root header alone
-compiles only the group that holds the design and takes the test classes
-from ccache.
+The plain testbench used by the mutant builds is always split into the same
+number of groups (``PLAIN_GROUPS`` in the Makefile). It was split by ``JOBS``
+before, so the base build of the mutant run (8 jobs on an 8-core machine) and
+the row builds (2 jobs each) produced different files, and ccache never found
+the test classes of a row. The number was first fixed at 2 and is now 16. At
+16 each large file of the design is compiled alone, so a row whose mutation
+leaves the root header alone (M26 to M29) recompiles the one or two files
+that the mutation changes and takes the rest from ccache.
+
+The plain testbench holds only the tests that the mutant table names.
+``make tb-plain`` takes the test names in ``PLAIN_TESTS``, and
+``dv/scripts/plain_test_list.py`` writes a copy of
+``dv/tests/kpc_test_list.svh`` that maps only these tests and reads only the
+test files that they and the environment need. The mutant runner passes the
+top-level and model tests of every row of the table, whichever rows you run,
+and Verilator reads the copy ahead of ``dv/tests``. The test classes took
+about 140 of the 240 CPU-seconds of a whole build, and rows M09, M25 and M30,
+which change the root header, rebuilt all of them. Without the
+``PLAIN_TESTS`` variable ``make tb-plain`` builds every test as before. The
+five catching tests wrote the same logs and the same estimation trace with
+the reduced testbench as with the whole one, and so did the seven top-level
+rows, apart from the wall and CPU times.
+
+The mutant run compiles the current-limit and thermal unit testbenches at
+``-O0`` (``UNIT_UNOPT``, read by ``dv/scripts/unit_tb.sh``). The
+current-limit bench took 140 CPU-seconds to compile at ``-O1`` and 45 at
+``-O0``, and its seed-1 run 1.8 and 12.4 CPU-seconds. The thermal bench took
+36 and 19 to compile, and its run 0.8 and 4.4. Two of its three rows (M12
+and M31) change the root header and rebuild the bench from scratch, so the
+saving counts three times with the base build. The other unit
+benches stay at ``-O1``, because their runs would grow by about as much as
+their builds shrink (the droop path bench compiles in 29 instead of 50
+CPU-seconds and runs for 35 instead of 6).
+
+A unit catching test of the mutant run stops at the first of its testbenches
+that fails. ``dv/scripts/unit_tb.sh`` skips its build and runs, and reports a
+failure, once the marker file named by ``UNIT_FAILED`` exists, and it writes
+that file when it fails. Only the allocator's script runs several
+testbenches (full size, reduced size and behind the sustained limit), so
+rows M16 to M18, which fail at full size, now build one testbench instead of
+three. A passing test, such as every base run and row M15, still runs all of
+them.
 
 ``dv/scripts/unit_tb.sh`` runs Verilator from the top of the tree and names
 the sources relative to it. The unit testbenches named their sources by
@@ -85,6 +120,21 @@ These were tried and not kept:
 * The one-domain sequencer proof on ``abc pdr`` did not finish in 400 s
   (392 CPU-seconds), against 275 CPU-seconds with k-induction on bitwuzla.
   No proof task changed.
+* Compiling every file of the unit testbenches of the mutant run on its own
+  (``--output-groups 0``), so that a row would recompile only the files its
+  mutation changes. Measured side by side with the 2 groups of
+  ``UNIT_BUILD_JOBS``, this made the base builds of the droop path, droop
+  response and predictor benches 10 to 16 CPU-seconds dearer and saved
+  nothing on their rows (droop path bench and rows 220 against 154
+  CPU-seconds). A third of the unit rows change a header that every file
+  reads and rebuild every file, which costs more ungrouped, and the other
+  rows already took most of their objects from ccache. The other benches
+  came out the same either way. 16 groups, measured in a separate run, did
+  no better.
+* ``--public`` on the plain testbench keeps the variables of the design, so
+  that the mutation of M09 changes no header, but M25 and M30 still change
+  one. Its build and run times were not measured, because it would spare a
+  whole build on one row only.
 
 Measured times
 --------------
@@ -208,6 +258,68 @@ cores. It passed in 5,351 s and 9,782 CPU-seconds, with the test stage
 at 4,740 CPU-seconds against 2,219 on the idle machine, so both runs slowed
 each other. That figure is over the aim of 60 minutes, and no undisturbed
 2-core run has been made since.
+
+Later the mutant stage was measured again before and after the reduced
+plain testbench, its 16 groups, the ``-O0`` unit builds and the stop at the
+first failing testbench. Both runs used ``MUTANT_JOBS=2 taskset -c 4-7 bash
+dv/mutants/run.sh <dir>`` with an empty ccache and ran at the same time on
+the same 4 cores, at a load of about 14, so each had about 2 cores.
+Both gave every row its verdict of before (30 killed, M03 and M15 proved
+equivalent, M21 waived).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - Piece
+     - CPU before (s)
+     - CPU after (s)
+     - Note
+   * - Base build of the plain testbench
+     - 267
+     - 149
+     - 5 tests and 16 groups after
+   * - Base runs of the 5 top-level tests
+     - 25
+     - 34
+     - the same binaries timed one after the other on one core take
+       the same time (``pwr_idle_leak`` 9.1 to 9.4 s each)
+   * - Base runs of the 9 unit tests
+     - 402
+     - 319
+     - of these ``cur_lim`` 157 and 64, ``therm`` 29 and 26
+   * - Top-level rows that change the root header: M09, M25, M30
+     - 223, 218, 221
+     - 132, 126, 111
+     - a whole build of the reduced testbench
+   * - Top-level rows M26 to M29
+     - 61, 62, 66, 57
+     - 22, 28, 28, 17
+     - one or two files of the design
+   * - Current-limit rows M12, M31, M32
+     - 152, 153, 75
+     - 76, 39, 34
+     - ``-O0``
+   * - Thermal rows M14, M33
+     - 32, 16
+     - 17, 17
+     - ``-O0``
+   * - Allocator rows M15 to M18
+     - 27, 20, 23, 76
+     - 25, 5, 5, 31
+     - M16 to M18 stop after the full-size bench
+   * - The other 17 unit rows
+     - 371
+     - 338
+     - not changed, M03 includes its eqy proof (67)
+   * - All 33 rows
+     - 1,852
+     - 1,049
+     -
+   * - Whole stage
+     - 2,548
+     - 1,553
+     - 1,770 and 1,263 s wall time
 
 Order of the jobs
 -----------------
