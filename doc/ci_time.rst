@@ -563,6 +563,13 @@ other builds ran on the other 6 cores.
      - 235 s, 418 CPU-s
      - 23 CPU-s
      - 3,608 s
+   * - Every change above and the last unit testbench changes, 2 cores
+     - 1,861 s
+     - 1,192 s, 1,821 CPU-s
+     - 648 s, 1,223 CPU-s
+     - 528 s, 425 CPU-s
+     - 21 CPU-s
+     - 3,490 s
 
 The top-level runs took 1,801 CPU-seconds before the testbench changes and
 1,238 after them, on the same 2 cores. The one-file unit builds, the split

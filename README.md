@@ -181,12 +181,12 @@ reset timebase unless the test says otherwise.
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
 beside the other stages) passes from a clean clone with an empty HOME and
 `CI=true`. Pinned to 2 cores with `taskset -c 0,1`, while other builds used
-the other 6 cores, a commit with the cheaper top-level testbench passed in
-2,974 s and 5,511 CPU-seconds (test stage to 1,589 s, mutants to 2,974 s,
-the proofs 670 s beside them), against 3,466 s and 6,506 CPU-seconds just
-before the testbench changes. On all 8 cores, with other builds beside it, the run with every CPU cut
-passed in 1,066 s and 3,608 CPU-seconds (test stage to 717 s, mutants to
-1,066 s, the proofs 235 s beside them). `doc/ci_time.rst` gives
+the other 6 cores for part of the run, the present code passed in 1,861 s and 3,490 CPU-seconds
+(test stage to 1,201 s, mutants to 1,861 s, the proofs 528 s beside them),
+against 3,466 s and 6,506 CPU-seconds before the CPU cuts. On all 8 cores,
+with other builds beside it, it passed in 1,066 s and 3,608 CPU-seconds
+(test stage to 717 s, mutants to 1,066 s, the proofs 235 s beside them),
+before the last two unit testbench changes. `doc/ci_time.rst` gives
 each stage and what was changed.
 
 ### Formal
@@ -500,7 +500,7 @@ whose netlist changed (see Layout); `make gate`, `make gate-smoke` and
 `make gate-throttle` pass on the new netlist; the prediction
 cover groups are in the test plan; the mutant table has the predictor's
 three rows; and `.ci/run` passes inside its aims in the runs of the CI
-section (1,066 s on 8 cores, 2,974 s pinned to 2, each with other builds on
+section (1,066 s on 8 cores, 1,861 s pinned to 2, each with other builds on
 the machine).
 
 ## Known issues
@@ -601,10 +601,9 @@ missed target or a weakness found by a test, a probe or reasoning.
   sustained-limit and thermal units. Two later draws added M32 (current
   limits) and M33 (thermal unit) to bring it back to 30, and the predictor's
   draw added M34 to M36.
-- The CI time is measured on this machine only. The 2-core figure (2,974 s)
-  was taken with other builds on the other 6 cores, and the run before the
-  last CPU cuts. The 8-core figure (1,066 s) also shared the machine with other builds. No
-  run on an idle machine was made.
+- The CI time is measured on this machine only, and both figures (1,861 s
+  pinned to 2 cores, 1,066 s on 8) were taken with other builds on the
+  machine. No run on an idle machine was made.
 - Mutant M21 is waived (reason in `dv/mutants/waivers.txt`). It is
   equivalent in Verilator only, because Verilator maps an out-of-range write
   onto element 0. M15 is proved equivalent at 4 partitions by 4 cores, where
