@@ -134,8 +134,10 @@ Levels and paced release
 ------------------------
 
 ``kpc_droop_resp`` holds a level ``L`` (0 to 3) and a 16-bit hold count
-``K`` per core. Core ``c`` belongs to domain ``d = c / 4``. With ``r[c]``
-the requested level of core ``c`` in the current cycle:
+``K`` per core, and a 16-bit release count ``Q`` and a 2-bit round-robin
+pointer ``p`` per domain. Core ``c`` belongs to domain ``d = c / 4`` and sits
+at position ``c mod 4`` within it. With ``r[c]`` the requested level of core
+``c`` in the current cycle:
 
 .. list-table::
    :header-rows: 1
@@ -148,8 +150,18 @@ the requested level of core ``c`` in the current cycle:
      - ``max(r[c], P[d])``
    * - Hold time ``H``
      - ``hold_time`` of domain ``d`` in the current cycle
+   * - Stagger ``S``
+     - ``release_stagger`` (global) in the current cycle
+   * - Core due
+     - ``T < L`` and ``K + 1 >= H``
+   * - Domain slot free
+     - ``S`` is 0, or ``Q[d] + 1 >= S``
+   * - Core granted
+     - ``S`` is 0 and the core is due, or the slot is free and the core is
+       the first due core of its domain after position ``p[d]`` in
+       round-robin order (positions 0 to 3, wrapping)
 
-At every clock edge the first matching row applies.
+At every clock edge the first matching row applies to each core.
 
 .. list-table::
    :header-rows: 1
@@ -163,18 +175,22 @@ At every clock edge the first matching row applies.
    * - ``T = L``
      - ``L``
      - 0
-   * - ``T < L`` and ``K + 1 >= H``
+   * - Core due and granted
      - ``L - 1``
      - 0
+   * - Core due and not granted (waiting)
+     - ``L``
+     - ``K``
    * - ``T < L``
      - ``L``
      - ``K + 1``
 
 A higher target is therefore taken at once, even several levels up. Release
 steps down exactly one level after ``H`` consecutive cycles with the target
-below the level, then counts ``H`` cycles again from zero. With the target
-falling to 0 in cycle ``t0`` from level 3, the level reads 3 in cycles ``t0``
-to ``t0+H-1``, 2 from ``t0+H``, 1 from ``t0+2H`` and 0 from ``t0+3H``.
+below the level, then counts ``H`` cycles again from zero. With the stagger
+off (``S`` of 0) and the target falling to 0 in cycle ``t0`` from level 3,
+the level reads 3 in cycles ``t0`` to ``t0+H-1``, 2 from ``t0+H``, 1 from
+``t0+2H`` and 0 from ``t0+3H``.
 A ``hold_time`` of 0 acts as 1 (one step per cycle), so release never skips
 a level. ``K`` is compared with the register value of the current cycle, so
 a new ``hold_time`` applies at once, and a value at or below the running
@@ -183,6 +199,54 @@ count ends the hold in that cycle.
 Propagation uses the requested levels of the front ends, not the held
 levels of the other cores. Stopping a request ends its propagation at once,
 and every core then releases on its own hold timer.
+
+Release stagger
+~~~~~~~~~~~~~~~
+
+With propagation every core of a domain shares one target, so without a
+stagger all four cores take their release step in the same cycle. At full
+load a step from level 1 to 0 raises four cores by two dispatch slots each
+at once, and the power delivery network rings past the new level by about
+0.62 of that step. Near the level 1 entry that ring enters level 1 again and
+the domain never settles. A domain therefore takes at most one release step
+per ``S`` cycles.
+
+The domain's release count ``Q[d]`` restarts at 0 in the cycle after a
+granted step and otherwise counts up, saturating at 65535. ``p[d]`` loads the
+position of the granted core. In a cycle without a grant ``p[d]`` holds. A
+due core that is not granted waits. It keeps its level and its hold count,
+so it stays due and steps as soon as the slot is its own, without counting
+``H`` again. Only a release step uses the slot. A rise is taken at once
+whatever the slot, and ``Q`` and ``p`` do not change with it.
+
+Two release steps of one domain are therefore at least ``S`` cycles apart
+(``S`` of 1 allows one step per cycle), a core never steps sooner than ``H``
+cycles after its own last change, and it still steps exactly one level at a
+time. With ``n = 4`` cores per domain and the target of a core below its
+level throughout, consecutive release steps of that core are at most
+``max(H + (n - 1) x S, n x S)`` cycles apart. The second term applies when
+``H`` is shorter than ``S``. With ``H = 100`` and ``S = 200`` and four cores
+due in cycle 0 with ``p`` at 3, the steps are taken in cycles 0, 200, 400
+and 600. Core 0 is due again at cycle 100 but is behind the other three in
+round-robin order, so its next step is at cycle 800, which is ``4 x S``.
+
+``S`` of 0 turns the stagger off. Every due core is granted, so the cores of
+a domain step together as in a block without the stagger. ``Q`` and ``p``
+still count and load, but nothing reads them. A new ``S`` applies at once,
+compared with the running ``Q`` like ``H`` with ``K``.
+
+The reset value of ``release_stagger`` is 64 cycles (160 ns). The plant of
+the testbench rings at 20 to 40 MHz (10 to 20 cycles a period) with a decay
+of about 0.15 of critical damping, so a ring has fallen to about 5% of its
+first peak 64 cycles later at 20 MHz and well below that at 40 MHz. Each
+step then rings about as far as the step of one core alone, a quarter of the
+ring of the unstaggered domain step. A release from level 3 of a domain whose
+four cores all wait takes 12 steps, 768 cycles at the reset values.
+
+Because the droop dispatch limit follows the core's level, the stagger
+spreads the dispatch rise of the throttle and both actions in the same way.
+The prediction release mask of a core starts with its own stretch step, so a
+staggered release starts the masks one core at a time.
 
 Droop action
 ------------
@@ -366,6 +430,10 @@ Reset values
      - 0
    * - Level ``L``, hold count ``K``, carry ``C``
      - 0
+   * - Release count ``Q``
+     - 65535 (first release step is free)
+   * - Release pointer ``p``
+     - 3 (position 0 has the first turn)
    * - Action register ``A``
      - Stretch (0)
    * - ``stretch_o``, ``droop_evt_o``
@@ -381,7 +449,9 @@ Reset values
 
 While reset is asserted and in the cycle it is released, stretch is 0 and
 dispatch is ``DispatchReset``. A reset mid-droop drops every level to 0
-without paced release, because the whole block restarts. ``droop_en``
+without paced release, because the whole block restarts. A core waiting for
+the release slot is dropped with the others, and the first release after
+reset finds the slot free. ``droop_en``
 returns to 0 with the register reset, so no level is requested until
 management enables it again.
 
@@ -400,6 +470,26 @@ Coinciding events
      - No step, ``K`` restarts
    * - Target more than one below the level at expiry
      - The level drops by exactly one
+   * - Several cores of a domain due in one cycle, ``S`` above 0
+     - The first due core after ``p`` steps. The others wait with ``L``
+       and ``K`` held.
+   * - Several cores of a domain due in one cycle, ``S`` of 0
+     - Every due core steps
+   * - Target of a waiting core rises to or above its level
+     - The rise row applies. ``K`` restarts, the core no longer waits, and
+       it needs ``H`` cycles below its level again before it is due.
+   * - Target of a waiting core falls further, still above 0
+     - The core keeps waiting and still steps by exactly one level
+   * - ``hold_time`` raised above a waiting core's ``K + 1``
+     - The core is no longer due and counts ``K`` up again
+   * - ``release_stagger`` written while cores wait
+     - The new value is compared with ``Q`` from the cycle it is seen
+   * - A core rises in the cycle another core of its domain is granted
+     - Both take effect. The rise does not use or block the slot.
+   * - Action change while cores wait
+     - The carry rule applies to each core as in any other cycle. A waiting
+       core is above level 0, so it drives the union of the old and new
+       actions until it reaches 0.
    * - Own request and propagated level differ
      - The larger is the target. Propagated levels are held and released
        like own levels.
@@ -463,6 +553,10 @@ Registers used
    * - ``prop_ceil``
      - domain
      - propagation ceiling, 0 turns propagation off
+   * - ``release_stagger``
+     - global (``RELEASE_STAGGER``), not shadowed
+     - minimum cycles between release steps in a domain, 0 turns the
+       stagger off
    * - baseline table
      - domain table (16 entries of 6 bits)
      - zero-margin count per ratio / 4
@@ -505,6 +599,10 @@ Ports
      - in
      - register structs
      - fields listed above
+   * - ``release_stagger_i``
+     - in
+     - ``time_t``
+     - ``release_stagger``, from ``kpc_cfg``
    * - ``baseline_i``
      - in
      - ``baseline_t`` per domain
@@ -575,6 +673,8 @@ Assertions
 
 The units carry concurrent assertions that a level rises only to its target
 and falls by at most one per edge and only when the hold count has expired,
+that with the stagger on a domain takes at most one release step per edge
+and none while its slot is not free,
 that a stretch above 0 appears only at the level and with stretch in the
 effective action, that a droop event marks a level leaving 0, that
 ``dispatch_o`` never exceeds the droop limit or the prediction limit of the

@@ -445,6 +445,13 @@ Global block
      - RW
      - 0x8AC
      - Prediction dispatch limit per prediction level (12, 10, 8).
+   * - 0x098
+     - RELEASE_STAGGER
+     - [15:0] RELEASE_STAGGER
+     - RW
+     - 64
+     - Minimum cycles between droop release steps within a domain, 0 for
+       no stagger (see Droop response, Release stagger).
 
 Domain block
 ~~~~~~~~~~~~
