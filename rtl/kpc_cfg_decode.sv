@@ -58,7 +58,7 @@ module kpc_cfg_decode
       dec.word = map_word_t'(word_of(offset, MapGlobSize));
       dec.hit = dec.word < map_word_t'(MapGlobWords);
       dec.writable = (!(dec.word inside {GwId, GwStatus, GwRecip}) && (dec.word < GwSocketPwr)) ||
-          (dec.word inside {GwPredShift, GwPredMask, GwPredDisp});
+          (dec.word inside {GwPredShift, GwPredMask, GwPredDisp, GwReleaseStagger});
     end else if (in_block(addr_i, MapSensorBase, MapSensorSize)) begin
       offset       = addr_i - MapSensorBase;
       dec.block    = BlkSensor;

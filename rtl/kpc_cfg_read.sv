@@ -18,6 +18,7 @@ module kpc_cfg_read
     output map_data_t                        rd_data_o,
     // Register values, pending copies of the shadowed ones
     input  glob_regs_t                       glob_i,
+    input  time_t                            release_stagger_i,
     input  dom_regs_t   [Cfg.NumDomains-1:0] dom_i,
     input  vcode_t      [Cfg.NumDomains-1:0] dom_boot_vcode_i,
     input  part_regs_t  [  Cfg.NumParts-1:0] part_i,
@@ -150,6 +151,7 @@ module kpc_cfg_read
     for (int l = 0; l < PredLevels; l++) begin
       glob_view[GwPredDisp] |= place(32'(glob_i.pred_disp[l]), l * PredDispStride);
     end
+    glob_view[GwReleaseStagger] = 32'(release_stagger_i);
   end
 
   always_comb begin

@@ -29,6 +29,7 @@ module kpc_cfg_regs
     output part_idx_t   [  Cfg.NumCores-1:0] core_map_pend_o,
     // Values the units use
     output glob_regs_t                       glob_o,
+    output time_t                            release_stagger_o,
     output dom_regs_t   [Cfg.NumDomains-1:0] dom_o,
     output vcode_t      [Cfg.NumDomains-1:0] boot_vcode_o,
     output part_regs_t  [  Cfg.NumParts-1:0] part_o,
@@ -107,12 +108,17 @@ module kpc_cfg_regs
   // Boot rail voltage, the lowest code of the reset V/F table
   localparam vcode_t BootVcodeReset = vcode_t'(VfResetBase);
 
+  // Release stagger. It sits outside glob_regs_t, so that the units taking the
+  // struct keep their netlists.
+  localparam time_t ReleaseStaggerReset = 16'd64;
+
   function automatic part_regs_t part_reset(input part_idx_t index);
     return '{demand: '0, weight: 8'd1, guarantee: '0, cap: '1, rank: index};
   endfunction
 
   // Register storage; shadowed fields of glob_q are the pending copies
   glob_regs_t           glob_q;
+  time_t                release_stagger_q;
   policy_e              act_policy_q;
   action_e              act_action_q;
   logic                 act_pred_en_q;
@@ -347,6 +353,17 @@ module kpc_cfg_regs
       endcase
     end
   end
+
+  // Release stagger, not shadowed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_stagger_q <= ReleaseStaggerReset;
+    end else if (wr_commit && wr_dec_i.block == BlkGlob && wr_dec_i.word == GwReleaseStagger) begin
+      release_stagger_q <= time_t'(field(32'(release_stagger_q), 0));
+    end
+  end
+
+  assign release_stagger_o = release_stagger_q;
 
   // Clear interrupt status one cycle after the commit
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -9,6 +9,7 @@ module kpc_droop_resp
     input  logic                            rst_ni,
     input  glob_regs_t                      glob_i,
     input  dom_regs_t  [Cfg.NumDomains-1:0] dom_i,
+    input  time_t                           release_stagger_i,
     input  baseline_t  [Cfg.NumDomains-1:0] baseline_i,
     input  dom_state_t [Cfg.NumDomains-1:0] dom_state_i,
     input  level_t     [  Cfg.NumCores-1:0] req_level_i,
@@ -25,6 +26,14 @@ module kpc_droop_resp
   localparam int unsigned NL = NumLevels - 1;
   localparam int unsigned BaseIdxW = $clog2(BaselineEntries);
   localparam thr_count_t ThrMax = '1;
+  localparam int unsigned PosW = (CPD > 1) ? $clog2(CPD) : 1;
+
+  typedef logic [PosW-1:0] pos_t;
+  typedef logic [PosW:0] pos_sum_t;
+  typedef logic [CPD-1:0] dom_cores_t;
+
+  localparam pos_t LastPos = pos_t'(CPD - 1);
+  localparam time_t TimeMax = '1;
 
   // Effects of a droop action
   typedef struct packed {
@@ -126,30 +135,100 @@ module kpc_droop_resp
   time_t   [NC-1:0] hold_q;
   time_t   [NC-1:0] hold_d;
   logic    [NC-1:0] expire;
+  logic    [NC-1:0] due;
+  logic    [NC-1:0] grant;
   effect_t [NC-1:0] carry_q;
   effect_t [NC-1:0] carry_d;
   level_t  [NC-1:0] stretch_q;
   level_t  [NC-1:0] stretch_d;
   logic    [NC-1:0] evt_q;
 
-  for (genvar c = 0; c < NC; c++) begin : g_core
+  // Release steps due
+  for (genvar c = 0; c < NC; c++) begin : g_due
     localparam int unsigned D = c / CPD;
-
-    logic throttle;
 
     // Take the larger of the own and the propagated level
     assign target[c] = (req_level_i[c] > prop[D]) ? req_level_i[c] : prop[D];
     assign expire[c] = ({1'b0, hold_q[c]} + 1'b1) >= {1'b0, dom_i[D].hold_time};
+    assign due[c]    = (target[c] < level_q[c]) && expire[c];
+  end
 
-    // Rise at once, release one level per hold time
+  // Compare the release count with the stagger less one, shared by every domain.
+  // Q + 1 >= S is Q >= S - 1, and a stagger of 0 always passes.
+  time_t release_last;
+  logic  release_any;
+
+  assign release_any  = (release_stagger_i == '0);
+  assign release_last = release_stagger_i - 1'b1;
+
+  // Grant one release step per domain per stagger, round robin
+  time_t [ND-1:0] release_q;
+  time_t [ND-1:0] release_d;
+  pos_t  [ND-1:0] last_q;
+  pos_t  [ND-1:0] last_d;
+
+  for (genvar d = 0; d < ND; d++) begin : g_release
+    dom_cores_t ready;
+    dom_cores_t pick;
+    pos_t       pick_pos;
+    logic       open;
+
+    assign ready = due[d*CPD+:CPD];
+    assign open  = release_q[d] >= release_last;
+
+    // Take the first due core after the last grant
+    always_comb begin
+      pos_sum_t pos;
+      logic     found;
+      pick     = '0;
+      pick_pos = last_q[d];
+      found    = 1'b0;
+      for (int unsigned k = 1; k <= CPD; k++) begin
+        pos = pos_sum_t'(last_q[d]) + pos_sum_t'(k);
+        if (pos > pos_sum_t'(LastPos)) begin
+          pos = pos - pos_sum_t'(CPD);
+        end
+        if (!found && ready[pos_t'(pos)]) begin
+          found             = 1'b1;
+          pick[pos_t'(pos)] = 1'b1;
+          pick_pos          = pos_t'(pos);
+        end
+      end
+    end
+
+    // Step every due core without a stagger, otherwise the pick in a free slot
+    assign grant[d*CPD+:CPD] = release_any ? ready : (open ? pick : '0);
+    assign last_d[d] = (grant[d*CPD+:CPD] != '0) ? pick_pos : last_q[d];
+
+    // Restart the release count on a step
+    assign release_d[d] = (grant[d*CPD+:CPD] != '0) ? '0 :
+        (release_q[d] != TimeMax) ? release_q[d] + 1'b1 : release_q[d];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '1;
+      last_q    <= '{default: LastPos};
+    end else begin
+      release_q <= release_d;
+      last_q    <= last_d;
+    end
+  end
+
+  for (genvar c = 0; c < NC; c++) begin : g_core
+    logic throttle;
+
+    // Rise at once, release one level per hold time and granted slot
     always_comb begin
       level_d[c] = level_q[c];
       hold_d[c]  = '0;
       if (target[c] < level_q[c]) begin
-        if (expire[c]) begin
+        if (!expire[c]) begin
+          hold_d[c] = hold_q[c] + 1'b1;
+        end else if (grant[c]) begin
           level_d[c] = level_q[c] - 1'b1;
         end else begin
-          hold_d[c] = hold_q[c] + 1'b1;
+          hold_d[c] = hold_q[c];
         end
       end else begin
         level_d[c] = target[c];
@@ -258,6 +337,118 @@ module kpc_droop_resp
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (level_q[c] == '0) |-> (carry_q[c] == '0))
     else $error("kpc_droop_resp: core %0d carries an action at level 0", c);
+  end
+
+  // Release steps and cores waiting for the slot
+  localparam int unsigned AgeW = TimeW + PosW + 1;
+
+  typedef logic [AgeW-1:0] age_t;
+
+  logic       [NC-1:0] step;
+  logic       [NC-1:0] waiting;
+  dom_cores_t [ND-1:0] dom_step;
+  dom_cores_t [ND-1:0] dom_wait;
+  logic       [ND-1:0] slot_free;
+  logic       [ND-1:0] changed;
+  age_t       [ND-1:0] bound;
+  age_t       [NC-1:0] age_q;
+  time_t      [ND-1:0] hold_seen_q;
+  time_t               stagger_seen_q;
+  logic                stagger_on;
+
+  assign stagger_on = (release_stagger_i != '0);
+
+  for (genvar c = 0; c < NC; c++) begin : g_step
+    localparam int unsigned D = c / CPD;
+
+    assign step[c] = level_d[c] < level_q[c];
+    assign waiting[c] = (target[c] < level_q[c]) &&
+        ({1'b0, hold_q[c]} + 1'b1 >= {1'b0, dom_i[D].hold_time}) && !step[c];
+  end
+
+  // Free slot, register changes and release bound per domain. A core whose target
+  // stays below its level steps at most max(H, S) + (CPD - 1) x S cycles after its
+  // last change, with a hold time of 0 counted as 1.
+  for (genvar d = 0; d < ND; d++) begin : g_bound
+    age_t hold;
+    age_t stagger;
+
+    assign dom_step[d] = step[d*CPD+:CPD];
+    assign dom_wait[d] = waiting[d*CPD+:CPD];
+    assign slot_free[d] = ({1'b0, release_q[d]} + 1'b1 >= {1'b0, release_stagger_i});
+    assign changed[d] = (dom_i[d].hold_time != hold_seen_q[d]) ||
+        (release_stagger_i != stagger_seen_q);
+    assign hold = (dom_i[d].hold_time == '0) ? age_t'(1) : age_t'(dom_i[d].hold_time);
+    assign stagger = age_t'(release_stagger_i);
+    assign bound[d] = ((hold > stagger) ? hold : stagger) + age_t'(CPD - 1) * stagger;
+  end
+
+  // Count the cycles since the hold count last restarted, the core stepped, or the
+  // hold time or the stagger changed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q          <= '0;
+      hold_seen_q    <= '0;
+      stagger_seen_q <= '0;
+    end else begin
+      stagger_seen_q <= release_stagger_i;
+      for (int unsigned d = 0; d < ND; d++) begin
+        hold_seen_q[d] <= dom_i[d].hold_time;
+      end
+      for (int unsigned c = 0; c < NC; c++) begin
+        if ((target[c] >= level_q[c]) || step[c] || changed[c/CPD]) begin
+          age_q[c] <= '0;
+        end else if (age_q[c] != '1) begin
+          age_q[c] <= age_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NC; c++) begin : g_assert_wait
+    localparam int unsigned D = c / CPD;
+
+    a_wait_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        waiting[c] |-> (level_d[c] == level_q[c]) && (hold_d[c] == hold_q[c]))
+    else $error("kpc_droop_resp: core %0d changed its level or hold count while waiting", c);
+
+    a_no_stagger :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !stagger_on |-> !waiting[c])
+    else $error("kpc_droop_resp: core %0d waited with the stagger off", c);
+
+    a_release_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (target[c] < level_q[c]) && !changed[D] && ({1'b0, age_q[c]} + 1'b1 >= {1'b0, bound[D]})
+        |-> step[c])
+    else $error("kpc_droop_resp: core %0d waited past the release bound", c);
+  end
+
+  for (genvar d = 0; d < ND; d++) begin : g_assert_dom
+    a_one_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stagger_on |-> $onehot0(dom_step[d]))
+    else $error("kpc_droop_resp: domain %0d took two release steps in one cycle", d);
+
+    a_release_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stagger_on && (dom_step[d] != '0) |-> slot_free[d])
+    else $error("kpc_droop_resp: domain %0d stepped inside the release stagger", d);
+
+    a_slot_used :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_free[d] && (dom_wait[d] != '0) |-> (dom_step[d] != '0))
+    else $error("kpc_droop_resp: domain %0d left a free slot unused", d);
+
+    a_release_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (dom_step[d] != '0) |-> (release_d[d] == '0))
+    else $error("kpc_droop_resp: domain %0d release count not restarted", d);
+
+    a_release_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (dom_step[d] == '0) |->
+        (release_d[d] == ((release_q[d] == TimeMax) ? TimeMax : release_q[d] + 1'b1)))
+    else $error("kpc_droop_resp: domain %0d release count did not count", d);
   end
 `endif
 

@@ -442,8 +442,8 @@ package kpc_pkg;
 
   // Registers per block, the writable ones first, except the words added
   // after the read-only ones (BOOT_VCODE and PRED of a domain, the prediction
-  // words of the global block)
-  localparam int unsigned MapGlobWords = 38;
+  // and release stagger words of the global block)
+  localparam int unsigned MapGlobWords = 39;
   localparam int unsigned MapDomWords = 16;
   localparam int unsigned MapDomRwWords = 8;
   localparam int unsigned MapPageWords = 10;
@@ -488,6 +488,7 @@ package kpc_pkg;
   localparam map_word_t GwPredShift = 6'd35;
   localparam map_word_t GwPredMask = 6'd36;
   localparam map_word_t GwPredDisp = 6'd37;
+  localparam map_word_t GwReleaseStagger = 6'd38;
 
   // Domain registers
   localparam map_word_t DwHoldTime = 6'd0;

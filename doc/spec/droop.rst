@@ -213,7 +213,8 @@ per ``S`` cycles.
 
 The domain's release count ``Q[d]`` restarts at 0 in the cycle after a
 granted step and otherwise counts up, saturating at 65535. ``p[d]`` loads the
-position of the granted core. In a cycle without a grant ``p[d]`` holds. A
+position of the granted core, and with ``S`` of 0 that of the first due core
+after ``p[d]``. In a cycle without a grant ``p[d]`` holds. A
 due core that is not granted waits. It keeps its level and its hold count,
 so it stays due and steps as soon as the slot is its own, without counting
 ``H`` again. Only a release step uses the slot. A rise is taken at once
@@ -224,7 +225,9 @@ Two release steps of one domain are therefore at least ``S`` cycles apart
 cycles after its own last change, and it still steps exactly one level at a
 time. With ``n = 4`` cores per domain and the target of a core below its
 level throughout, consecutive release steps of that core are at most
-``max(H + (n - 1) x S, n x S)`` cycles apart. The second term applies when
+``max(H + (n - 1) x S, n x S)`` cycles apart, with a ``hold_time`` of 0
+counted as 1. The same bound holds from a rise of the core or any other
+restart of its hold count to its next step. The second term applies when
 ``H`` is shorter than ``S``. With ``H = 100`` and ``S = 200`` and four cores
 due in cycle 0 with ``p`` at 3, the steps are taken in cycles 0, 200, 400
 and 600. Core 0 is due again at cycle 100 but is behind the other three in
