@@ -162,6 +162,17 @@ def mutate(text, operator):
     raise ValueError(operator)
 
 
+def changed_lines(path, commit):
+    """Line numbers of path that git shows as added or changed since commit."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", commit, "--", path],
+                          check=True, capture_output=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def shuf_pick(items, count, seed):
     """Pick count items with shuf and a fixed random source."""
     if not items or count == 0:
@@ -184,6 +195,8 @@ def main():
     parser.add_argument("--seed", default="kaimai-pcc")
     parser.add_argument("--unit", help="draw only for this unit")
     parser.add_argument("--count", type=int, default=0, help="rows to add for --unit")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only lines added or changed since this commit")
     args = parser.parse_args()
 
     existing = []
@@ -207,8 +220,11 @@ def main():
         for name in files:
             if not re.fullmatch(pattern, name):
                 continue
+            changed = changed_lines("rtl/" + name, args.changed_since) if args.changed_since else None
             for number, text in rtl_lines(os.path.join(ROOT, "rtl", name)):
                 if ("rtl/" + name, str(number)) in taken:
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 (control if CONTROL_RE.search(text) else data).append((name, number, text))
 
