@@ -90,6 +90,7 @@ class kpc_cover extends kpc_ref_model;
   kpc_droop_model droop;  // set by the tests that check the droop path
   ind_pred_model pred;    // set by the prediction tests
   ind_droop_model pred_droop;
+  ind_droop_model release_model;  // set by the tests that check the release slot
   axi_access_t pending_acc[$];
 
   // Previous cycle
@@ -134,6 +135,10 @@ class kpc_cover extends kpc_ref_model;
   int          rise_peak[MaxDomains];
   bit          rise_over[MaxDomains];
 
+  // Release slot view of the previous cycle
+  int unsigned stagger_prev = 0;
+  bit          wait_prev[MaxCores];
+
   covergroup cg_policy with function sample(int unsigned policy, int unsigned parts, bit changed);
     cp_policy: coverpoint policy {bins fair = {0}; bins strict = {1}; bins hard_cap = {2};}
     cp_parts: coverpoint parts {bins one = {1}; bins two = {2}; bins eight = {8};}
@@ -155,6 +160,17 @@ class kpc_cover extends kpc_ref_model;
     cp_level: coverpoint level {bins level1 = {1}; bins level2 = {2}; bins level3 = {3};}
     cp_dir: coverpoint released {bins entered = {0}; bins released = {1};}
     x_level_dir: cross cp_level, cp_dir;
+  endgroup
+
+  covergroup cg_release with function sample(int unsigned position, bit staggered);
+    cp_position: coverpoint position {bins position[] = {[0 : 3]};}
+    cp_stagger: coverpoint staggered {bins stagger_off = {0}; bins stagger_on = {1};}
+    x_position_stagger: cross cp_position, cp_stagger;
+  endgroup
+
+  covergroup cg_release_wait with function sample(int unsigned level, int unsigned waiting);
+    cp_level: coverpoint level {bins level1 = {1}; bins level2 = {2}; bins level3 = {3};}
+    cp_waiting: coverpoint waiting {bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
   endgroup
 
   covergroup cg_prop with function sample(bit capped);
@@ -326,6 +342,8 @@ class kpc_cover extends kpc_ref_model;
     cg_action = new;
     cg_action_change = new;
     cg_stretch = new;
+    cg_release = new;
+    cg_release_wait = new;
     cg_prop = new;
     cg_dvfs = new;
     cg_therm = new;
@@ -373,6 +391,8 @@ class kpc_cover extends kpc_ref_model;
       rise_over[d] = 1'b0;
     end
     foreach (mask_start[c]) mask_start[c] = 1'b0;
+    foreach (wait_prev[c]) wait_prev[c] = 1'b0;
+    stagger_prev = regs.get(RegReleaseStagger) & 32'hFFFF;
     mode = regs.get(RegMode);
     pred_en_prev = mode[ModePredEn];
   endfunction
@@ -432,7 +452,23 @@ class kpc_cover extends kpc_ref_model;
       int unsigned lvl = s.core_out[c].stretch;
       int unsigned lvl_prev = prev.core_out[c].stretch;
       if (lvl > lvl_prev) cg_stretch.sample(lvl, 1'b0);
-      if (lvl < lvl_prev) cg_stretch.sample(lvl_prev, 1'b1);
+      if (lvl < lvl_prev) begin
+        cg_stretch.sample(lvl_prev, 1'b1);
+        cg_release.sample(c % 4, stagger_prev != 0);
+      end
+    end
+    stagger_prev = regs.get(RegReleaseStagger) & 32'hFFFF;
+
+    // Waits for the release slot from the level model, which still holds the cycle before
+    if (release_model != null) begin
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        int unsigned waiting = 0;
+        for (int unsigned c = 4 * d; c < 4 * d + 4; c++) waiting += release_model.waiting[c];
+        for (int unsigned c = 4 * d; c < 4 * d + 4; c++) begin
+          if (release_model.waiting[c] && !wait_prev[c]) cg_release_wait.sample(release_model.level[c], waiting);
+          wait_prev[c] = release_model.waiting[c];
+        end
+      end
     end
     if (ctrl[CtrlDroopEn] && droop_active(s)) cg_action.sample(action);
 

@@ -79,6 +79,7 @@ class kpc_reg_table;
     add("PRED_SHIFT", RegPredShift, AccRW, 32'h0502, 32'h0F07, 0, -1, 0, 0, 1);
     add("PRED_MASK", RegPredMask, AccRW, 16, 32'hFF);
     add("PRED_DISP", RegPredDisp, AccRW, 32'h08AC, 32'h0FFF);
+    add("RELEASE_STAGGER", RegReleaseStagger, AccRW, 64, 32'hFFFF);
 
     // Domain blocks
     for (int d = 0; d < MaxDomains; d++) begin

@@ -39,6 +39,7 @@ localparam logic [15:0] RegOverrun         = 16'h0088;
 localparam logic [15:0] RegPredShift       = 16'h008C;
 localparam logic [15:0] RegPredMask        = 16'h0090;
 localparam logic [15:0] RegPredDisp        = 16'h0094;
+localparam logic [15:0] RegReleaseStagger  = 16'h0098;
 
 // CTRL fields
 localparam int unsigned CtrlDroopEn = 0;

@@ -54,6 +54,7 @@ class ind_droop_base extends ind_test_base;
   ind_droop_model dm;
   ind_count_model cm;
   ind_ramp_model ramp;
+  ind_release_check rc;
   ind_est_capture ecap;
 
   // Thresholds programmed by program_droop
@@ -69,6 +70,9 @@ class ind_droop_base extends ind_test_base;
     ecap = new(env);
     dm = new(env.reg_ref);
     env.add_ref_model(dm);
+    env.cov.release_model = dm;
+    rc = new(env.reg_ref);
+    env.add_ref_model(rc);
     if (with_counters) begin
       cm = new(dm);
       env.add_ref_model(cm);
@@ -111,15 +115,39 @@ class ind_droop_base extends ind_test_base;
     env.det[c].force_count = count;
   endfunction
 
+  function void force_cores(int unsigned first, int unsigned last, int unsigned count);
+    for (int unsigned c = first; c <= last; c++) env.det[c].force_count = count;
+  endfunction
+
   // Uniform baseline table and thresholds, with droop_en clear
   task automatic program_droop(int unsigned max_hold = 80);
+    int unsigned holds[MaxDomains];
     for (int d = 0; d < int'(MaxDomains); d++) begin
+      holds[d] = $urandom_range(0, max_hold);
       wr(dom_addr(d, DomDroopThr), droop_thr_value());
-      wr(dom_addr(d, DomHoldTime), $urandom_range(0, max_hold));
+      wr(dom_addr(d, DomHoldTime), holds[d]);
       wr(dom_addr(d, DomPropCeil), $urandom_range(0, 3));
       for (int i = 0; i < int'(BaselineEntries); i++) wr(baseline_addr(d, i), base_count);
     end
+    random_stagger(holds[$urandom_range(0, MaxDomains - 1)]);
   endtask
+
+  // Release stagger against the hold time of one domain
+  task automatic random_stagger(int unsigned hold_time);
+    int unsigned stagger = ind_droop_model::random_stagger(hold_time);
+    wr(RegReleaseStagger, stagger);
+    progress($sformatf("release stagger %0d against a hold time of %0d", stagger, hold_time));
+  endtask
+
+  // Release figures of the level model and the pin checks
+  function void release_report();
+    env.flush();
+    progress($sformatf("release: %0d steps in the model (%0d with the stagger off), %0d waits for the slot, slot grants at positions 0 to 3: %0d %0d %0d %0d",
+                       dm.release_steps, dm.unstaggered_steps, dm.wait_starts, dm.grants_at[0], dm.grants_at[1],
+                       dm.grants_at[2], dm.grants_at[3]));
+    progress($sformatf("release at the pins: %0d steps, %0d hold checks, %0d spacing checks, %0d gaps within the bound",
+                       rc.steps, rc.hold_checks, rc.spacing_checks, rc.bound_checks));
+  endfunction
 
   // Read a counter and queue the value for the counter model
   task automatic read_counter(int unsigned index, string what);

@@ -86,6 +86,7 @@ class ind_droop_count extends ind_droop_base;
         wr(dom_addr(d, DomHoldTime), $urandom_range(0, 100));
         wr(dom_addr(d, DomPropCeil), $urandom_range(0, 3));
       end
+      random_stagger(env.reg_ref.pending(dom_addr($urandom_range(0, MaxDomains - 1), DomHoldTime)));
     end
   endtask
 
@@ -151,6 +152,9 @@ class ind_droop_count extends ind_droop_base;
     check(cm.clear_reads >= 1 && cm.update_reads >= 50 && cm.unused_reads >= 10, $sformatf(
           "%0d reads in the clear, %0d during updates, %0d of unused indices", cm.clear_reads, cm.update_reads,
           cm.unused_reads));
+    release_report();
+    check(dm.release_steps >= 200 && rc.steps > 0, $sformatf("only %0d release steps in the model, %0d at the pins",
+                                                            dm.release_steps, rc.steps));
     span_report();
   endtask
 endclass

@@ -1,8 +1,18 @@
 // Droop threshold extremes and enable
 
+`include "ind_droop_model.svh"
+
 class ind_droop_edge extends kpc_droop_base;
+  ind_droop_model dm;
+  ind_release_check rc;
+
   function new(kpc_env env);
     super.new(env, "ind_droop_edge");
+    dm = new(env.reg_ref);
+    env.add_ref_model(dm);
+    env.cov.release_model = dm;
+    rc = new(env.reg_ref);
+    env.add_ref_model(rc);
   endfunction
 
   // Stretch of a core on the pins now
@@ -14,6 +24,8 @@ class ind_droop_edge extends kpc_droop_base;
     logic [31:0] thr_hi;
     setup_droop(0, 1'b0);
     foreach (env.det[c]) env.det[c].bubble_pct = 0;
+    progress("release stagger off: the cores of a domain step together");
+    wr(RegReleaseStagger, 0);
     for (int d = 0; d < MaxDomains; d++) begin
       wr(dom_addr(d, DomPropCeil), 0);
       wr(dom_addr(d, DomHoldTime), 20);
@@ -66,6 +78,36 @@ class ind_droop_edge extends kpc_droop_base;
       check(stretch_of(c) == 0, $sformatf("core %0d stretch %0d inside the band after a fresh enable", c,
                                           stretch_of(c)));
 
+    // Clearing droop_en with the stagger on: one step per 64 cycles, position 0 first after reset
+    progress("droop_en cleared during a droop on domain 2, release stagger 64");
+    wr(RegReleaseStagger, 64);
+    force_cores(8, 11, count_for_level(3));
+    env.wait_cycles(10);
+    for (int c = 8; c < 12; c++) check(stretch_of(c) == 3, $sformatf("core %0d not at level 3", c));
+    wr(RegCtrl, 32'h0);
+    env.wait_cycles(25);
+    check(stretch_of(8) == 2, $sformatf("core 8 stretch %0d 25 cycles after droop_en fell, expected 2",
+                                        stretch_of(8)));
+    for (int c = 9; c < 12; c++)
+      check(stretch_of(c) == 3, $sformatf("core %0d stretch %0d 25 cycles after droop_en fell, waiting for the slot, expected 3",
+                                          c, stretch_of(c)));
+    env.wait_cycles(69);
+    check(stretch_of(8) == 2 && stretch_of(9) == 2 && stretch_of(10) == 3 && stretch_of(11) == 3,
+          $sformatf("stretch %0d %0d %0d %0d 94 cycles after droop_en fell, expected 2 2 3 3", stretch_of(8),
+                    stretch_of(9), stretch_of(10), stretch_of(11)));
+
+    // Twelve steps 64 cycles apart, core 11 last
+    env.wait_cycles(715 - 94);
+    check(stretch_of(8) == 0 && stretch_of(9) == 0 && stretch_of(10) == 0 && stretch_of(11) == 1,
+          $sformatf("stretch %0d %0d %0d %0d 715 cycles after droop_en fell, expected 0 0 0 1", stretch_of(8),
+                    stretch_of(9), stretch_of(10), stretch_of(11)));
+    env.wait_cycles(24);
+    for (int c = 8; c < 12; c++)
+      check(stretch_of(c) == 0, $sformatf("core %0d stretch %0d 739 cycles after droop_en fell, expected 0", c,
+                                          stretch_of(c)));
+    force_cores(8, 11, -1);
+    wr(RegCtrl, 32'h1);
+
     // Standing limit at level 0 in throttle mode
     progress("throttle action with droop_disp[0] of 9");
     force_cores(4, 7, -1);
@@ -85,5 +127,9 @@ class ind_droop_edge extends kpc_droop_base;
     wr(RegDroopDisp, 32'h36AF);
     env.wait_cycles(60);
     check_activity(4, 3);
+    env.flush();
+    progress($sformatf("release: %0d steps in the model, %0d waits for the slot, %0d steps at the pins, %0d spacing checks",
+                       dm.release_steps, dm.wait_starts, rc.steps, rc.spacing_checks));
+    check(dm.wait_starts >= 3 && rc.spacing_checks >= 11, "the staggered release was not reached");
   endtask
 endclass

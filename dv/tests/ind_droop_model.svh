@@ -21,6 +21,11 @@ class ind_droop_model extends kpc_ref_model;
   bit [1:0] carry[MaxCores];  // bit 0 stretch, bit 1 throttle
   int unsigned action = 0;
 
+  // Release slot per domain
+  int unsigned slot_count[MaxDomains];
+  int unsigned slot_pointer[MaxDomains];
+  bit waiting[MaxCores];  // due and not granted in the cycle just processed
+
   // Values of the cycle just processed
   int unsigned lim_now[MaxCores];
   bit evt_now[MaxCores];
@@ -37,6 +42,8 @@ class ind_droop_model extends kpc_ref_model;
   longint unsigned cycles = 0, stretch_checks = 0, reset_checks = 0, release_checks = 0;
   longint unsigned events = 0, level_cycles = 0, carry_cycles = 0, propagated = 0;
   int unsigned max_level = 0;
+  longint unsigned release_steps = 0, unstaggered_steps = 0, wait_cycles = 0, wait_starts = 0, raised_waiting = 0;
+  longint unsigned grants_at[4] = '{0, 0, 0, 0};
 
   function new(kpc_reg_ref regs);
     super.new("ind_droop_model");
@@ -54,7 +61,12 @@ class ind_droop_model extends kpc_ref_model;
       lim_now[c] = 15;
       evt_now[c] = 1'b0;
       level_now[c] = 0;
+      waiting[c] = 1'b0;
       foreach (hyst_bit[c][l]) hyst_bit[c][l] = 1'b0;
+    end
+    foreach (slot_count[d]) begin
+      slot_count[d] = 65535;
+      slot_pointer[d] = 3;
     end
     foreach (enter_thr[d]) begin
       foreach (enter_thr[d][l]) begin
@@ -76,6 +88,18 @@ class ind_droop_model extends kpc_ref_model;
       n += tap;
     end
     return n;
+  endfunction
+
+  // Release stagger for a randomized round: 0, 1, small, or equal to, below or above a hold time
+  static function int unsigned random_stagger(int unsigned hold_time);
+    case ($urandom_range(0, 5))
+      0: return 0;
+      1: return 1;
+      2: return $urandom_range(2, 8);
+      3: return hold_time;
+      4: return (hold_time > 1) ? $urandom_range(1, hold_time - 1) : 0;
+      default: return $urandom_range(hold_time + 1, 2 * hold_time + 40);
+    endcase
   endfunction
 
   // Effects of an action: bit 0 stretch, bit 1 throttle
@@ -102,6 +126,10 @@ class ind_droop_model extends kpc_ref_model;
     int unsigned req[MaxCores];
     bit active[MaxCores][NumLevels];
     int unsigned prop[MaxDomains];
+    int unsigned target[MaxCores];
+    bit due[MaxCores];
+    bit granted[MaxCores];
+    int unsigned stagger;
     int unsigned next_action;
 
     if (!s.rst_n || s.rst_pulse) seen_reset = 1'b1;
@@ -168,23 +196,61 @@ class ind_droop_model extends kpc_ref_model;
       prop[d] = (ceil == 0) ? 0 : ((top < ceil) ? top : ceil);
     end
 
+    // Targets and due cores
+    stagger = regs.get(RegReleaseStagger) & 16'hFFFF;
+    foreach (level[c]) begin
+      int unsigned d = c / 4;
+      int unsigned hold_time = regs.get(dom_addr(d, DomHoldTime)) & 16'hFFFF;
+      target[c] = (req[c] > prop[d]) ? req[c] : prop[d];
+      due[c] = target[c] < level[c] && hold[c] + 1 >= hold_time;
+      if (prop[d] > req[c] && target[c] > level[c]) propagated++;
+      if (waiting[c] && target[c] >= level[c]) raised_waiting++;
+    end
+
+    // Release slot: every due core with the stagger off, else the first due core after the pointer
+    foreach (slot_count[d]) begin
+      int first = -1;
+      bit slot_free = stagger == 0 || slot_count[d] + 1 >= stagger;
+      for (int k = 1; k <= 4; k++) begin
+        int unsigned pos = (slot_pointer[d] + k) % 4;
+        if (due[4*d+pos]) begin
+          first = pos;
+          break;
+        end
+      end
+      for (int pos = 0; pos < 4; pos++)
+        granted[4*d+pos] = (stagger == 0) ? due[4*d+pos] : (slot_free && pos == first);
+      if (first >= 0 && slot_free) begin
+        slot_pointer[d] = first;
+        slot_count[d] = 0;
+        if (stagger != 0) grants_at[first]++;
+      end else if (slot_count[d] < 65535) begin
+        slot_count[d]++;
+      end
+    end
+
     // Level, hold count and carry at the edge
     next_action = (mode >> 4) & 3;
     foreach (level[c]) begin
-      int unsigned d = c / 4;
-      int unsigned target = (req[c] > prop[d]) ? req[c] : prop[d];
-      int unsigned hold_time = regs.get(dom_addr(d, DomHoldTime)) & 16'hFFFF;
       int unsigned next_level;
-      if (prop[d] > req[c] && target > level[c]) propagated++;
-      if (target > level[c]) begin
-        next_level = target;
+      bit was_waiting = waiting[c];
+      waiting[c] = 1'b0;
+      if (target[c] > level[c]) begin
+        next_level = target[c];
         hold[c] = 0;
-      end else if (target == level[c]) begin
+      end else if (target[c] == level[c]) begin
         next_level = level[c];
         hold[c] = 0;
-      end else if (hold[c] + 1 >= hold_time) begin
+      end else if (due[c] && granted[c]) begin
         next_level = level[c] - 1;
         hold[c] = 0;
+        release_steps++;
+        if (stagger == 0) unstaggered_steps++;
+      end else if (due[c]) begin
+        next_level = level[c];
+        waiting[c] = 1'b1;
+        wait_cycles++;
+        if (!was_waiting) wait_starts++;
       end else begin
         next_level = level[c];
         hold[c]++;
@@ -223,6 +289,233 @@ class ind_droop_model extends kpc_ref_model;
              name, checks, errors, cycles, stretch_checks, reset_checks, releases);
     $display("%s: %0d droop events, %0d core-cycles above level 0, %0d with a carry, %0d propagated rises, max level %0d",
              name, events, level_cycles, carry_cycles, propagated, max_level);
+    $display("%s: %0d release steps (%0d with the stagger off), %0d waits for the slot (%0d core-cycles, %0d ended by a rise), slot grants at positions 0 to 3: %0d %0d %0d %0d",
+             name, release_steps, unstaggered_steps, wait_starts, wait_cycles, raised_waiting, grants_at[0],
+             grants_at[1], grants_at[2], grants_at[3]);
+  endfunction
+endclass
+
+// Release rules at the stretch pins, independent of the level model
+class ind_release_check extends kpc_ref_model;
+  localparam int unsigned CoresPerDomain = 4;
+  localparam int unsigned QuietDelay = 4;  // cycles from a quiet code to a zero request, with margin
+  localparam longint unsigned OpenSpan = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  kpc_reg_ref regs;
+
+  // Pins and registers of the cycle before
+  int unsigned stretch_prev[MaxCores];
+  int unsigned hold_prev[MaxDomains];
+  int unsigned stagger_prev = 0;
+  int unsigned action_history[$];
+  bit active = 1'b0;
+
+  // Last change and last release step per core, last release step per domain
+  longint unsigned last_change[MaxCores];
+  bit change_known[MaxCores];
+  longint unsigned last_step[MaxCores];
+  bit step_seen[MaxCores];
+  bit bound_failed[MaxCores];
+  int unsigned bound_hold[MaxCores];
+  int unsigned bound_stagger[MaxCores];
+  longint unsigned domain_step[MaxDomains];
+  bit domain_step_seen[MaxDomains];
+
+  // Spans in which the test holds every request of a domain at 0
+  typedef struct {
+    longint unsigned from_cycle;
+    longint unsigned to_cycle;
+  } span_t;
+  span_t quiet[MaxDomains][$];
+
+  // Stretch changes, kept while record is set
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned core;
+    int unsigned from;
+    int unsigned to;
+  } change_t;
+  change_t changes[$];
+  bit record = 1'b0;
+
+  // Figures
+  longint unsigned steps = 0, staggered_steps = 0, hold_checks = 0, spacing_checks = 0, bound_checks = 0;
+  longint unsigned steps_at[CoresPerDomain] = '{0, 0, 0, 0};
+  longint unsigned min_spacing = 64'hFFFF_FFFF_FFFF_FFFF;
+  longint unsigned max_gap = 0, max_gap_bound = 0;
+
+  function new(kpc_reg_ref regs);
+    super.new("ind_release_check");
+    this.regs = regs;
+    restart();
+  endfunction
+
+  function void restart();
+    active = 1'b0;
+    foreach (stretch_prev[c]) begin
+      stretch_prev[c] = 0;
+      change_known[c] = 1'b0;
+      step_seen[c] = 1'b0;
+      bound_failed[c] = 1'b0;
+    end
+    foreach (domain_step_seen[d]) domain_step_seen[d] = 1'b0;
+    action_history.delete();
+  endfunction
+
+  // Mark the requests of a domain as held at 0 from a cycle on, or end the span
+  function void set_quiet(int unsigned d, bit on, longint unsigned cycle);
+    span_t q;
+    int unsigned n = quiet[d].size();
+    if (on) begin
+      if (quiet_open(d)) return;
+      q.from_cycle = cycle + QuietDelay;
+      q.to_cycle = OpenSpan;
+      quiet[d].push_back(q);
+    end else if (quiet_open(d)) begin
+      quiet[d][n-1].to_cycle = cycle;
+    end
+  endfunction
+
+  function bit quiet_open(int unsigned d);
+    return quiet[d].size() > 0 && quiet[d][quiet[d].size()-1].to_cycle == OpenSpan;
+  endfunction
+
+  function bit quiet_over(int unsigned d, longint unsigned first, longint unsigned last);
+    foreach (quiet[d][i]) if (quiet[d][i].from_cycle <= first && last <= quiet[d][i].to_cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Longest gap between release steps of one core with four cores per domain
+  static function longint unsigned gap_bound(int unsigned hold_time, int unsigned stagger);
+    longint unsigned h = (hold_time == 0) ? 1 : hold_time;
+    longint unsigned a = h + (CoresPerDomain - 1) * longint'(stagger);
+    longint unsigned b = CoresPerDomain * longint'(stagger);
+    return (a > b) ? a : b;
+  endfunction
+
+  virtual function void cycle(const ref kpc_snap_t s);
+    int unsigned stagger, action;
+    int unsigned domain_steps[MaxDomains];
+    bit action_recent = 1'b0;
+
+    // Reset restarts every history; the reset pins are checked by the level model
+    if (regs.in_reset) begin
+      restart();
+      return;
+    end
+    stagger = regs.get(RegReleaseStagger) & 16'hFFFF;
+    action = (regs.get(RegMode) >> 4) & 3;
+    foreach (action_history[i]) if (action_history[i] != action) action_recent = 1'b1;
+    action_history.push_back(action);
+    if (action_history.size() > 4) void'(action_history.pop_front());
+
+    if (active) begin
+      foreach (domain_steps[d]) domain_steps[d] = 0;
+      foreach (s.core_out[c]) begin
+        int unsigned d = c / CoresPerDomain;
+        int unsigned st = s.core_out[c].stretch;
+        int unsigned hold_time = (hold_prev[d] == 0) ? 1 : hold_prev[d];
+
+        // Release step: one level, at least H after the last change
+        if (st < stretch_prev[c]) begin
+          steps++;
+          domain_steps[d]++;
+          checks++;
+          if (stretch_prev[c] - st != 1)
+            error($sformatf("cycle %0d: core %0d stretch fell from %0d to %0d", s.cycle, c, stretch_prev[c], st));
+          if (change_known[c]) begin
+            hold_checks++;
+            checks++;
+            if (s.cycle - last_change[c] < hold_time)
+              error($sformatf("cycle %0d: core %0d stepped from %0d %0d cycles after its last change, hold time %0d",
+                              s.cycle, c, stretch_prev[c], s.cycle - last_change[c], hold_time));
+          end
+          if (stagger_prev != 0) begin
+            staggered_steps++;
+            steps_at[c%CoresPerDomain]++;
+          end
+
+          // Gap since the core's last step, both inside one quiet span
+          if (step_seen[c] && quiet_over(d, last_step[c], s.cycle)) begin
+            longint unsigned gap = s.cycle - last_step[c];
+            longint unsigned bound = gap_bound(bound_hold[c], bound_stagger[c]);
+            bound_checks++;
+            if (gap > max_gap) begin
+              max_gap = gap;
+              max_gap_bound = bound;
+            end
+          end
+          last_step[c] = s.cycle;
+          step_seen[c] = 1'b1;
+          bound_failed[c] = 1'b0;
+          bound_hold[c] = hold_prev[d];
+          bound_stagger[c] = stagger_prev;
+        end
+
+        // Change of the stretch pin, unknown when a new action may have made it visible
+        if (st != stretch_prev[c]) begin
+          change_t ch;
+          last_change[c] = s.cycle;
+          change_known[c] = !(stretch_prev[c] == 0 && action_recent);
+          if (record) begin
+            ch.cycle = s.cycle;
+            ch.core = c;
+            ch.from = stretch_prev[c];
+            ch.to = st;
+            changes.push_back(ch);
+          end
+        end
+
+        // Next step of a core still above 0 in a quiet span is due within the bound
+        if (st > 0 && step_seen[c] && !bound_failed[c] && quiet_over(d, last_step[c], s.cycle)) begin
+          longint unsigned bound;
+          if (hold_prev[d] > bound_hold[c]) bound_hold[c] = hold_prev[d];
+          if (stagger_prev > bound_stagger[c]) bound_stagger[c] = stagger_prev;
+          bound = gap_bound(bound_hold[c], bound_stagger[c]);
+          checks++;
+          if (s.cycle - last_step[c] > bound) begin
+            bound_failed[c] = 1'b1;
+            error($sformatf("cycle %0d: core %0d at level %0d has not stepped for %0d cycles since cycle %0d, bound %0d (H %0d, S %0d)",
+                            s.cycle, c, st, s.cycle - last_step[c], last_step[c], bound, bound_hold[c],
+                            bound_stagger[c]));
+          end
+        end
+      end
+
+      // Release steps of one domain at least S apart
+      foreach (domain_steps[d]) begin
+        if (domain_steps[d] == 0) continue;
+        if (stagger_prev != 0) begin
+          checks++;
+          spacing_checks++;
+          if (domain_steps[d] > 1)
+            error($sformatf("cycle %0d: %0d release steps in domain %0d in one cycle, stagger %0d", s.cycle,
+                            domain_steps[d], d, stagger_prev));
+          if (domain_step_seen[d]) begin
+            if (s.cycle - domain_step[d] < min_spacing) min_spacing = s.cycle - domain_step[d];
+            if (s.cycle - domain_step[d] < stagger_prev)
+              error($sformatf("cycle %0d: release step in domain %0d %0d cycles after the one in cycle %0d, stagger %0d",
+                              s.cycle, d, s.cycle - domain_step[d], domain_step[d], stagger_prev));
+          end
+        end
+        domain_step[d] = s.cycle;
+        domain_step_seen[d] = 1'b1;
+      end
+    end
+
+    // Pins and registers of this cycle for the next
+    active = 1'b1;
+    foreach (s.core_out[c]) stretch_prev[c] = s.core_out[c].stretch;
+    foreach (hold_prev[d]) hold_prev[d] = regs.get(dom_addr(d, DomHoldTime)) & 16'hFFFF;
+    stagger_prev = stagger;
+  endfunction
+
+  virtual function void report();
+    $display("%s: %0d checks, %0d errors, %0d release steps at the pins (%0d with the stagger on, positions 0 to 3: %0d %0d %0d %0d)",
+             name, checks, errors, steps, staggered_steps, steps_at[0], steps_at[1], steps_at[2], steps_at[3]);
+    $display("%s: %0d hold checks, %0d domain spacing checks (closest %0d cycles), %0d gaps in quiet spans (longest %0d, bound %0d)",
+             name, hold_checks, spacing_checks, (min_spacing == 64'hFFFF_FFFF_FFFF_FFFF) ? 0 : min_spacing,
+             bound_checks, max_gap, max_gap_bound);
   endfunction
 endclass
 

@@ -8,6 +8,8 @@ class ind_droop_ramp extends kpc_droop_base;
   ind_capture cap;
   ind_lim_model lim;
   ind_ramp_model ramp;
+  ind_droop_model dm;
+  ind_release_check rc;
   slow_seq_check seq;
   int unsigned forced = 0;
   real full_cur[MaxDomains];
@@ -20,7 +22,13 @@ class ind_droop_ramp extends kpc_droop_base;
     lim = new(env.reg_ref);
     lim.cap = cap;
     env.add_ref_model(lim);
-    ramp = new(cap, env.droop);
+    dm = new(env.reg_ref);
+    env.add_ref_model(dm);
+    env.cov.release_model = dm;
+    rc = new(env.reg_ref);
+    env.add_ref_model(rc);
+    ramp = new(cap, null);
+    ramp.idroop = dm;
     env.add_ref_model(ramp);
   endfunction
 
@@ -46,6 +54,8 @@ class ind_droop_ramp extends kpc_droop_base;
     int unsigned staggers[5] = '{0, 1, 5, 60, 300};
     int unsigned it = idle_thr[$urandom_range(0, 3)];
     int unsigned si = staggers[$urandom_range(0, 4)];
+    int unsigned holds[MaxDomains];
+    int unsigned release_stagger;
     logic [31:0] disp = {16'h0, 4'($urandom_range(0, 6)), 4'($urandom_range(3, 10)), 4'($urandom_range(8, 15)),
                          4'(($urandom_range(0, 3) == 0) ? $urandom_range(9, 14) : 15)};
     wr(RegRampInterval, ri);
@@ -54,13 +64,16 @@ class ind_droop_ramp extends kpc_droop_base;
     wr(RegStaggerInterval, si);
     wr(RegDroopDisp, disp);
     wr(RegMode, 32'h100 | ((k % 3) << 4));
+    foreach (holds[d]) holds[d] = $urandom_range(0, 60);
+    release_stagger = ind_droop_model::random_stagger(holds[$urandom_range(0, MaxDomains - 1)]);
+    wr(RegReleaseStagger, release_stagger);
     for (int d = 0; d < MaxDomains; d++) begin
-      wr(dom_addr(d, DomHoldTime), $urandom_range(0, 60));
+      wr(dom_addr(d, DomHoldTime), holds[d]);
       wr(dom_addr(d, DomPropCeil), $urandom_range(0, 3));
       wr(dom_addr(d, DomPeakLimit), int'(full_cur[d] * (0.05 + 0.4 * real'($urandom_range(0, 100)) / 100.0)));
     end
-    progress($sformatf("round %0d: ramp interval %0d, throttle level %0d, wake level %0d, idle threshold %0d, stagger %0d, droop limits 0x%04h, action %0d from the next boundary",
-                       k, ri, tl, wake, it, si, disp[15:0], k % 3));
+    progress($sformatf("round %0d: ramp interval %0d, throttle level %0d, wake level %0d, idle threshold %0d, stagger %0d, release stagger %0d, droop limits 0x%04h, action %0d from the next boundary",
+                       k, ri, tl, wake, it, si, release_stagger, disp[15:0], k % 3));
   endtask
 
   virtual task run();
@@ -113,6 +126,11 @@ class ind_droop_ramp extends kpc_droop_base;
     check(ramp.grants >= 30 && ramp.blocked >= 100, $sformatf("wake stagger exercised too little: %0d grants, %0d blocked core-cycles",
                                                           ramp.grants, ramp.blocked));
     check(ramp.droop_limited >= 500, $sformatf("only %0d droop-limited core-cycles", ramp.droop_limited));
+    progress($sformatf("release: %0d steps in the model, %0d waits for the slot, slot grants at positions 0 to 3: %0d %0d %0d %0d, %0d steps at the pins",
+                       dm.release_steps, dm.wait_starts, dm.grants_at[0], dm.grants_at[1], dm.grants_at[2],
+                       dm.grants_at[3], rc.steps));
+    check(dm.cycles > 0 && dm.release_steps >= 10, $sformatf("droop model ran %0d cycles with %0d release steps",
+                                                             dm.cycles, dm.release_steps));
     progress($sformatf("%0d forced droops, simulated span %0d cycles", forced, env.vif.cycle - t0));
   endtask
 endclass

@@ -44,6 +44,7 @@ class ind_pred_base extends ind_test_base;
     env.add_ref_model(ramp);
     env.cov.pred = pm;
     env.cov.pred_droop = dm;
+    env.cov.release_model = dm;
   endfunction
 
   // Count that requests exactly this level with the programmed thresholds

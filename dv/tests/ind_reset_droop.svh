@@ -158,6 +158,7 @@ class ind_reset_droop extends ind_droop_base;
     check(throttled_at_reset >= 4, $sformatf("only %0d droop-throttled cores met a reset", throttled_at_reset));
     check(dm.releases == $size(actions) + 1, $sformatf("%0d releases seen by the model", dm.releases));
     check(dm.events >= 100, $sformatf("only %0d droop events", dm.events));
+    release_report();
     span_report();
   endtask
 endclass

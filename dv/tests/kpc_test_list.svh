@@ -93,6 +93,7 @@
 `KPC_TEST(ind_reset_droop)
 `KPC_TEST(ind_reset_strobe)
 `KPC_TEST(ind_idle_zero)
+`KPC_TEST(ind_droop_stagger)
 `endif
 // Independent checks of the budget guard floor, capping off and the allocation-to-PI hand-over
 `ifdef KPC_PWR_PROBE
