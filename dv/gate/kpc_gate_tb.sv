@@ -60,6 +60,7 @@ module kpc_gate_tb;
   localparam logic [15:0] RegRampInterval = 16'h0044;
   localparam logic [15:0] RegStaggerInterval = 16'h0048;
   localparam logic [15:0] RegIdleThr = 16'h0050;
+  localparam logic [15:0] RegReleaseStagger = 16'h0098;
   localparam logic [15:0] RegDomBase = 16'h0200;
   localparam logic [15:0] DomDroopThr = 16'h0008;
   localparam logic [15:0] RegBaseline = 16'h0A00;
@@ -83,6 +84,10 @@ module kpc_gate_tb;
   localparam int DispFull = 15;
   localparam int DroopCount = 20;  // below Baseline + ThrLevel3
   localparam int HoldTimeReset = 64;
+  localparam int ReleaseStaggerReset = 64;
+  localparam int ReleaseBound = HoldTimeReset + (CoresPerDomain - 1) * ReleaseStaggerReset >
+      CoresPerDomain * ReleaseStaggerReset ? HoldTimeReset + (CoresPerDomain - 1) * ReleaseStaggerReset :
+      CoresPerDomain * ReleaseStaggerReset;
   localparam int StretchBound = 3;
   localparam int DispatchBound = 4;
   localparam int ResetCycles = 10;
@@ -341,6 +346,7 @@ module kpc_gate_tb;
     axi_write(RegCtrl, 32'h0000_0001);
     check_read(RegDomBase + DomDroopThr, DroopThrValue);
     check_read(RegDroopDisp, droop_disp);
+    check_read(RegReleaseStagger, ReleaseStaggerReset);
   endtask
 
   // Droop step on core 0 in the stretch action
@@ -390,9 +396,9 @@ module kpc_gate_tb;
       end
     end
 
-    // Release paces down one level per hold time
+    // Release paces down one level per hold time and release slot
     set_count(0, TapCount);
-    release_limit = 3 * HoldTimeReset + 2 * DispatchBound;
+    release_limit = 3 * ReleaseBound + 2 * DispatchBound;
     for (int n = 0; n < release_limit; n++) @(posedge clk);
     #0.1;
     if (stretch_of(0) !== 2'd0 || dispatch_of(0) !== 4'(DispFull)) begin
@@ -410,6 +416,15 @@ module kpc_gate_tb;
     check_quiet(-1, "after the release");
     if (irq !== 1'b0) fail("interrupt raised with every interrupt disabled");
   endtask
+
+  // Slot of the domain's throttle release that carries step s of core c
+  function automatic int release_slot(int c, int s);
+    return c == 0 ? s + 1 : s;
+  endfunction
+
+  function automatic int release_edge(int rise, int c, int s);
+    return rise + HoldTimeReset - 1 + release_slot(c, s) * ReleaseStaggerReset;
+  endfunction
 
   // Dispatch limit of a level in a DROOP_DISP value
   function automatic logic [3:0] disp_level(logic [31:0] droop_disp, int level);
@@ -544,11 +559,11 @@ module kpc_gate_tb;
     end
     $display("gate: limits held for %0d cycles of droop", DroopHoldCycles);
 
-    // Release one level per hold time, the first step H - 1 edges after the rise edge
+    // Release one level per slot, core 1 first because core 0 took the last slot of the stretch run
     @(negedge clk);
     set_count(0, TapCount);
     $display("gate: droop ends in cycle %0d", cycle);
-    release_edges = 3 * HoldTimeReset + 2 * DispatchBound;
+    release_edges = 3 * ReleaseBound + 2 * DispatchBound;
     for (int edge_count = 1; edge_count <= release_edges; edge_count++) begin
       @(posedge clk);
       #0.1;
@@ -586,14 +601,14 @@ module kpc_gate_tb;
       for (int s = 0; s < steps[c]; s++) begin
         $display("gate: core %0d release step %0d to dispatch %0d at edge %0d (expected %0d)", c,
                  s + 1, level_disp[expected_steps[c]-s-1], step_edge[c][s],
-                 rise_edge[c] + (s + 1) * HoldTimeReset - 1);
-        if (step_edge[c][s] != rise_edge[c] + (s + 1) * HoldTimeReset - 1) begin
+                 release_edge(rise_edge[c], c, s));
+        if (step_edge[c][s] != release_edge(rise_edge[c], c, s)) begin
           fail($sformatf(
                "core %0d release step %0d at edge %0d, expected %0d",
                c,
                s + 1,
                step_edge[c][s],
-               rise_edge[c] + (s + 1) * HoldTimeReset - 1
+               release_edge(rise_edge[c], c, s)
                ));
         end
       end

@@ -1,5 +1,110 @@
 // Droop response tests against the PDN plant and the droop reference model
 
+`ifndef KPC_DROOP_TEST_SVH
+`define KPC_DROOP_TEST_SVH
+
+// Paced release of one domain by the release rule, every target at 0 from one cycle on.
+// Cycles are pin cycles: a step granted in cycle t shows at the stretch pin from t + 1.
+class kpc_release_rule;
+  int unsigned     hold;
+  int unsigned     stagger;
+  int              pointer = 3;         // position of the last grant, -1 while unknown
+  bit              granted = 1'b0;      // a grant since reset
+  longint unsigned last_grant = 0;
+  longint unsigned step_at[4][$];       // pin cycles of each position's steps
+
+  // Release slot free in cycle t
+  function bit slot_free(longint unsigned t);
+    return stagger == 0 || !granted || t >= last_grant + longint'(stagger);
+  endfunction
+
+  // Longest time between two steps of one core with its target below its level throughout
+  function longint unsigned bound();
+    longint unsigned h = (hold == 0) ? 1 : hold;
+    longint unsigned a = h + 3 * longint'(stagger), b = 4 * longint'(stagger);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Step every position down from its level, the targets at 0 from cycle t0 with K at 0
+  function void run(longint unsigned t0, int unsigned level[4]);
+    int unsigned l[4];
+    longint unsigned zero_at[4];
+    int unsigned h = (hold == 0) ? 1 : hold;
+    int unsigned left = 0;
+    longint unsigned t = t0;
+    foreach (l[k]) begin
+      l[k] = level[k];
+      left += level[k];
+      zero_at[k] = t0;
+      step_at[k].delete();
+    end
+    while (left > 0) begin
+      bit due[4];
+      int unsigned n = 0;
+      int from = pointer;
+      foreach (due[k]) due[k] = l[k] > 0 && t - zero_at[k] + 1 >= longint'(h);
+
+      // Every due core without the stagger, else the first due after the pointer
+      for (int i = 1; i <= 4; i++) begin
+        int k = (from < 0) ? i - 1 : (from + i) % 4;
+        if (!due[k] || (stagger != 0 && (n > 0 || !slot_free(t)))) continue;
+        l[k]--;
+        left--;
+        zero_at[k] = t + 1;
+        step_at[k].push_back(t + 1);
+        n++;
+        if (n == 1) pointer = k;
+      end
+      if (n > 0) begin
+        granted = 1'b1;
+        last_grant = t;
+      end
+      if (n > 1) pointer = -1;
+      t++;
+    end
+  endfunction
+
+  // First difference between seen and expected steps, empty if none
+  function string compare(longint unsigned seen[4][$]);
+    for (int k = 0; k < 4; k++) begin
+      if (seen[k].size() != step_at[k].size())
+        return $sformatf("position %0d took %0d steps, expected %0d at %s", k, seen[k].size(), step_at[k].size(),
+                         cycles_text(step_at[k]));
+      foreach (seen[k][i])
+        if (seen[k][i] != step_at[k][i])
+          return $sformatf("position %0d step %0d in cycle %0d, expected %0d (expected steps %s, seen %s)", k, i + 1,
+                           seen[k][i], step_at[k][i], cycles_text(step_at[k]), cycles_text(seen[k]));
+    end
+    return "";
+  endfunction
+
+  // Spacing rules on seen steps: a core at least H apart and within the bound, the domain S apart
+  function string spacing(longint unsigned seen[4][$]);
+    longint unsigned all[$];
+    longint unsigned h = (hold == 0) ? 1 : hold;
+    for (int k = 0; k < 4; k++) begin
+      for (int i = 1; i < seen[k].size(); i++) begin
+        if (seen[k][i] - seen[k][i-1] < h)
+          return $sformatf("position %0d steps %0d cycles apart, hold %0d", k, seen[k][i] - seen[k][i-1], h);
+        if (stagger != 0 && seen[k][i] - seen[k][i-1] > bound())
+          return $sformatf("position %0d steps %0d cycles apart, bound %0d", k, seen[k][i] - seen[k][i-1], bound());
+      end
+      foreach (seen[k][i]) all.push_back(seen[k][i]);
+    end
+    all.sort();
+    for (int i = 1; i < all.size() && stagger != 0; i++)
+      if (all[i] - all[i-1] < longint'(stagger))
+        return $sformatf("domain steps in cycles %0d and %0d, stagger %0d", all[i-1], all[i], stagger);
+    return "";
+  endfunction
+
+  static function string cycles_text(longint unsigned q[$]);
+    string s = "";
+    foreach (q[i]) s = {s, (i == 0) ? "" : " ", $sformatf("%0d", q[i])};
+    return (s == "") ? "none" : s;
+  endfunction
+endclass
+
 class kpc_droop_base extends kpc_test_base;
   int unsigned base_count = 24;           // baseline ones count of every entry
   int unsigned thr[3] = '{12, 8, 4};      // margin of levels 1, 2, 3
@@ -285,52 +390,129 @@ class kpc_droop_prop_test extends kpc_droop_base;
   endtask
 endclass
 
-// Hold-time extremes and a hold-time change during release
+// Hold-time extremes, the release stagger and a hold-time change during release
 class kpc_droop_hold_test extends kpc_droop_base;
+  int unsigned     stagger_reset = 64;
+  kpc_release_rule rule[MaxDomains];
+
   function new(kpc_env env);
     super.new(env, "kpc_droop_hold_test");
+    foreach (rule[d]) rule[d] = new();
   endfunction
 
-  // Measure the three release steps of one core on the pins
-  task automatic release_steps(int unsigned c, int unsigned hold);
-    longint unsigned t_rel, t_step[3];
+  // Drive core c to level 3, release it and compare the steps of its domain with the release rule
+  task automatic release_steps(int unsigned c, int unsigned hold, int unsigned stagger);
+    int unsigned d = c / 4;
     int unsigned h = (hold == 0) ? 1 : hold;
-    int unsigned steps = 0;
-    level_t last;
+    int unsigned level[4];
+    int unsigned left = 0;
+    level_t last[4];
+    longint unsigned seen[4][$];
+    longint unsigned t_rel, t_first, limit;
+    string what = $sformatf("hold %0d stagger %0d core %0d", hold, stagger, c);
+    kpc_release_rule r = rule[d];
+    r.hold = hold;
+    r.stagger = stagger;
+
     force_cores(c, c, count_for_level(3));
     env.wait_cycles(10);
-    check(env.vif.core_out[c].stretch == 3, $sformatf("core %0d not at level 3", c));
+    check(env.vif.core_out[c].stretch == 3, $sformatf("%s: not at level 3", what));
+    for (int k = 0; k < 4; k++) begin
+      level[k] = env.vif.core_out[4*d+k].stretch;
+      last[k] = level_t'(level[k]);
+      left += level[k];
+    end
     force_cores(c, c, -1);
-    last = 3;
     t_rel = env.vif.cycle;
-    while (steps < 3 && env.vif.cycle < t_rel + 4 * longint'(h) + 100) begin
+    limit = t_rel + 4 + h + longint'(left) * ((stagger == 0) ? longint'(h) : r.bound());
+
+    // Follow every position of the domain down to 0
+    while (left > 0 && env.vif.cycle < limit) begin
       @(posedge env.vif.clk);
-      if (env.vif.core_out[c].stretch != last) begin
-        check(env.vif.core_out[c].stretch == last - 1, $sformatf("core %0d stretch %0d after %0d", c,
-                                                                  env.vif.core_out[c].stretch, last));
-        t_step[steps] = env.vif.cycle;
-        steps++;
-        last = env.vif.core_out[c].stretch;
+      for (int k = 0; k < 4; k++) begin
+        level_t now = env.vif.core_out[4*d+k].stretch;
+        if (now == last[k]) continue;
+        check(now + 1 == last[k], $sformatf("%s: core %0d stretch %0d after %0d", what, 4 * d + k, now, last[k]));
+        seen[k].push_back(env.vif.cycle);
+        if (now < last[k]) left -= int'(last[k] - now);
+        last[k] = now;
       end
     end
-    check(steps == 3, $sformatf("hold %0d: only %0d release steps seen", hold, steps));
-    for (int i = 1; i < int'(steps); i++)
-      check(t_step[i] - t_step[i-1] == h, $sformatf("hold %0d: step %0d came %0d cycles after the previous one", hold,
-                                                     i, int'(t_step[i] - t_step[i-1])));
-    progress($sformatf("hold %0d: steps at +%0d, +%0d, +%0d", hold, int'(t_step[0] - t_rel),
-                       int'(t_step[1] - t_rel), int'(t_step[2] - t_rel)));
+    check(left == 0, $sformatf("%s: %0d levels left %0d cycles after the release", what, left, limit - t_rel));
+
+    // The first step of the domain fixes the cycle the targets fell
+    t_first = limit;
+    foreach (seen[k]) if (seen[k].size() > 0 && seen[k][0] < t_first) t_first = seen[k][0];
+    check(t_first >= t_rel + h && t_first <= t_rel + h + 4,
+          $sformatf("%s: first step %0d cycles after the release, expected %0d to %0d", what, t_first - t_rel, h, h + 4));
+    check(r.slot_free(t_first - 1), $sformatf("%s: release slot of domain %0d still taken at the first step", what, d));
+    if (r.pointer < 0)
+      foreach (seen[k]) if (seen[k].size() > 0 && seen[k][0] == t_first) r.pointer = (k + 3) % 4;
+    r.run(t_first - h, level);
+    check(r.compare(seen) == "", $sformatf("%s: %s", what, r.compare(seen)));
+    check(r.spacing(seen) == "", $sformatf("%s: %s", what, r.spacing(seen)));
+    for (int k = 0; k < 4; k++)
+      if (seen[k].size() > 0)
+        progress($sformatf("%s: core %0d from level %0d, steps at +%s", what, 4 * d + k, level[k],
+                           offsets_text(seen[k], t_rel)));
   endtask
+
+  function string offsets_text(longint unsigned q[$], longint unsigned from);
+    string s = "";
+    foreach (q[i]) s = {s, (i == 0) ? "" : ", +", $sformatf("%0d", q[i] - from)};
+    return s;
+  endfunction
+
+  // The rule's own example: H of 100, S of 200, four cores due in cycle 0 with the pointer at 3
+  function void check_rule_example();
+    kpc_release_rule r = new();
+    int unsigned level[4] = '{2, 1, 1, 1};
+    longint unsigned grants[5] = '{0, 200, 400, 600, 800};
+    r.hold = 100;
+    r.stagger = 200;
+    r.run(1000 - 99, level);
+    check(r.step_at[0].size() == 2 && r.step_at[0][0] == 1000 + 1 + grants[0] && r.step_at[0][1] == 1000 + 1 + grants[4]
+          && r.step_at[1][0] == 1000 + 1 + grants[1] && r.step_at[2][0] == 1000 + 1 + grants[2]
+          && r.step_at[3][0] == 1000 + 1 + grants[3],
+          $sformatf("release rule gives core 0 at %s, cores 1 to 3 at %s %s %s, expected grants 0, 800 and 200, 400, 600",
+                    kpc_release_rule::cycles_text(r.step_at[0]), kpc_release_rule::cycles_text(r.step_at[1]),
+                    kpc_release_rule::cycles_text(r.step_at[2]), kpc_release_rule::cycles_text(r.step_at[3])));
+  endfunction
 
   virtual task run();
     int unsigned holds[7] = '{0, 1, 2, 3, 17, 1000, 65535};
+    int unsigned stagger_holds[3] = '{1, 17, 100};
+    check_rule_example();
     setup_droop(0, 1'b0);
     foreach (env.det[c]) env.det[c].bubble_pct = 0;
     for (int d = 0; d < MaxDomains; d++) wr(dom_addr(d, DomPropCeil), 0);
+
+    // One core alone without the stagger steps exactly H apart
+    wr(RegReleaseStagger, 0);
     foreach (holds[i]) begin
       int unsigned c = 4 * (i % MaxDomains) + (i % 4);
       wr(dom_addr(c / 4, DomHoldTime), holds[i]);
-      release_steps(c, holds[i]);
+      release_steps(c, holds[i], 0);
     end
+
+    // With the stagger its own last step holds the slot, so it steps max(H, S) apart
+    wr(RegReleaseStagger, stagger_reset);
+    foreach (stagger_holds[i]) begin
+      int unsigned c = 4 * i + 3 - i;
+      wr(dom_addr(c / 4, DomHoldTime), stagger_holds[i]);
+      release_steps(c, stagger_holds[i], stagger_reset);
+    end
+
+    // Propagation brings the domain to level 3, its cores take the slot in turn
+    progress("four cores of a domain released together under the stagger");
+    wr(dom_addr(7, DomPropCeil), 3);
+    wr(dom_addr(7, DomHoldTime), 17);
+    release_steps(29, 17, stagger_reset);
+    wr(dom_addr(6, DomPropCeil), 3);
+    wr(dom_addr(6, DomHoldTime), 100);
+    release_steps(24, 100, stagger_reset);
+    wr(dom_addr(6, DomPropCeil), 0);
+    wr(dom_addr(7, DomPropCeil), 0);
 
     // A shorter hold written during a release ends the running hold
     progress("hold time lowered during a release");
@@ -357,7 +539,7 @@ class kpc_droop_hold_test extends kpc_droop_base;
     end
     force_cores(12, 12, -1);
     wait_quiet(1000);
-    check_activity(9, 3);
+    check_activity(20, 3);
   endtask
 endclass
 
@@ -618,3 +800,5 @@ class kpc_droop_ftrans_test extends kpc_droop_dvfs_test;
     super.new(env, 1'b1);
   endfunction
 endclass
+
+`endif

@@ -6,6 +6,7 @@ class pred_target_beside extends pred_target_base;
   int unsigned busy = 2;            // domain with the droop release
   int unsigned twin = 4;            // quiet domain with the same step
   int unsigned hold = 64;           // HOLD_TIME at reset
+  int unsigned stagger = 64;        // RELEASE_STAGGER at reset
 
   function new(kpc_env env);
     super.new(env, "pred_target_beside");
@@ -37,8 +38,13 @@ class pred_target_beside extends pred_target_base;
     level2_at = env.vif.cycle;
     check(n < 1000, $sformatf("core %0d never released to stretch 2", drooped));
 
-    // The step starts in the cycle the drooped core steps from 2 to 1
-    t0 = level2_at + hold;
+    // The drooped core takes the first release slot, the three cores at the propagated level the next three
+    for (int unsigned c = drooped + 1; c < drooped + 4; c++)
+      check(env.vif.core_out[c].stretch == 2'd1, $sformatf("core %0d stretch %0d when core %0d stepped to 2, expected 1",
+                                                           c, env.vif.core_out[c].stretch, drooped));
+
+    // The step starts in the cycle the drooped core steps from 2 to 1, due again and after the other three
+    t0 = level2_at + ((hold > 4 * stagger) ? hold : 4 * stagger);
     env.core[stepped].load_step(light, full, rise, t0);
     env.core[4 * twin + 1].load_step(light, full, rise, t0);
     progress($sformatf("core %0d at stretch 2 from cycle %0d, cores %0d and %0d step from %0d to %0d slots from cycle %0d",
