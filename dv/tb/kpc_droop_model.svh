@@ -17,6 +17,8 @@ class kpc_droop_model extends kpc_ref_model;
   int unsigned lvl[MaxCores];
   int unsigned hold[MaxCores];
   bit [1:0]    carry[MaxCores];     // bit 0 stretch, bit 1 throttle
+  int unsigned rel_count[MaxDomains];  // cycles since the last granted release step
+  int unsigned rel_ptr[MaxDomains];    // position of the last granted core
   int unsigned act_reg = 0;
   int unsigned lim_prev[MaxCores];  // droop limit of the cycle before
   bit          lim_prev_valid = 1'b0;
@@ -64,6 +66,8 @@ class kpc_droop_model extends kpc_ref_model;
         leave[d][l] = 0;
       end
       ratio[d] = KpcDefaultCfg.BootRatio;
+      rel_count[d] = 65535;
+      rel_ptr[d] = 3;
     end
     act_reg = 0;
     lim_prev_valid = 1'b0;
@@ -89,6 +93,7 @@ class kpc_droop_model extends kpc_ref_model;
 
   // Register values of the current cycle
   logic [31:0] r_ctrl, r_mode, r_disp;
+  int unsigned r_stagger;
   int unsigned r_hold[MaxDomains];
   int unsigned r_ceil[MaxDomains];
   logic [31:0] r_thr[MaxDomains];
@@ -97,6 +102,7 @@ class kpc_droop_model extends kpc_ref_model;
     r_ctrl = regs.get(RegCtrl);
     r_mode = regs.get(RegMode);
     r_disp = regs.get(RegDroopDisp);
+    r_stagger = regs.get(RegReleaseStagger) & 16'hFFFF;
     foreach (r_hold[d]) begin
       r_hold[d] = regs.get(dom_addr(d, DomHoldTime)) & 16'hFFFF;
       r_ceil[d] = regs.get(dom_addr(d, DomPropCeil)) & 3;
@@ -125,6 +131,9 @@ class kpc_droop_model extends kpc_ref_model;
     int unsigned req[MaxCores];
     bit a_next[MaxCores][NumLevels];
     int unsigned prop[MaxDomains];
+    int unsigned tgt[MaxCores];
+    bit          due[MaxCores];
+    bit          granted[MaxCores];
     int unsigned glob_act;
     int unsigned lim_now[MaxCores];
     int unsigned max_disp;
@@ -230,18 +239,50 @@ class kpc_droop_model extends kpc_ref_model;
     glob_act = (r_mode >> 4) & 3;
     foreach (lvl[c]) begin
       int unsigned d = c / 4;
-      int unsigned tgt = (req[c] > prop[d]) ? req[c] : prop[d];
-      int unsigned ht = r_hold[d];
+      tgt[c] = (req[c] > prop[d]) ? req[c] : prop[d];
+      due[c] = (tgt[c] < lvl[c]) && (hold[c] + 1 >= r_hold[d]);
+      granted[c] = 1'b0;
+    end
+
+    // Release slot per domain
+    foreach (rel_count[d]) begin
+      bit slot_free = (r_stagger == 0) || (rel_count[d] + 1 >= r_stagger);
+      int first = -1;
+
+      // Find the first due core after the pointer
+      for (int k = 1; k <= 4; k++) begin
+        int unsigned pos = (rel_ptr[d] + k) % 4;
+        if (due[4*d+pos]) begin
+          first = pos;
+          break;
+        end
+      end
+
+      // Grant the first due core, or every due core without a stagger
+      if (slot_free && first >= 0) begin
+        if (r_stagger == 0) for (int k = 0; k < 4; k++) granted[4*d+k] = due[4*d+k];
+        else granted[4*d+first] = 1'b1;
+        rel_count[d] = 0;
+        rel_ptr[d] = first;
+      end else if (rel_count[d] < 65535) begin
+        rel_count[d]++;
+      end
+    end
+
+    foreach (lvl[c]) begin
       int unsigned l_next;
-      if (tgt > lvl[c]) begin
-        l_next = tgt;
+      if (tgt[c] > lvl[c]) begin
+        l_next = tgt[c];
         hold[c] = 0;
-      end else if (tgt == lvl[c]) begin
+      end else if (tgt[c] == lvl[c]) begin
         l_next = lvl[c];
         hold[c] = 0;
-      end else if (hold[c] + 1 >= ht) begin
+      end else if (due[c] && granted[c]) begin
         l_next = lvl[c] - 1;
         hold[c] = 0;
+      end else if (due[c]) begin
+        // Wait for the slot with the hold count kept
+        l_next = lvl[c];
       end else begin
         l_next = lvl[c];
         hold[c]++;

@@ -83,7 +83,7 @@ class kpc_reg_test extends kpc_test_base;
 
   // Unmapped addresses and ignored address bits
   task automatic check_unmapped();
-    logic [15:0] addrs[$] = '{16'h0098, 16'h009C, 16'h00FC, 16'h0180, 16'h01FC, 16'h0640, 16'h06FC,
+    logic [15:0] addrs[$] = '{16'h009C, 16'h00FC, 16'h0180, 16'h01FC, 16'h0640, 16'h06FC,
                               16'h0E00, 16'h1000, 16'h7FFC, 16'h8028, 16'h8FFC, 16'hF028, 16'hFFFC,
                               16'h4000};
     logic [31:0] data;
@@ -437,21 +437,74 @@ class kpc_reg_test extends kpc_test_base;
     end
   endtask
 
+  // Release stagger: management only, 16 bits, honoured per byte
+  task automatic check_release_stagger();
+    int i = tbl.find(RegReleaseStagger);
+    logic [31:0] data;
+    progress("RELEASE_STAGGER refused to every requester but management");
+    check(i >= 0, "RELEASE_STAGGER missing from the register table");
+    rd_check(RegReleaseStagger, expect_val[i], "RELEASE_STAGGER before the foreign writes");
+    for (int id = 0; id < 16; id++) begin
+      if (id == RequesterMgmt) continue;
+      wr_l(RegReleaseStagger, ~expect_val[i], AxiSlverr, 4'hF, 4'(id));
+      wr_l(RegReleaseStagger, 32'h0000_0000, AxiSlverr, 4'b0001, 4'(id));
+      rd_l(RegReleaseStagger, data, AxiSlverr, 4'(id));
+      rd_check(RegReleaseStagger, expect_val[i], $sformatf("RELEASE_STAGGER after writes by ID %0d", id));
+    end
+
+    progress("RELEASE_STAGGER written by management");
+    wr_l(RegReleaseStagger, 32'hFFFF_1234);
+    rd_check(RegReleaseStagger, 32'h1234, "RELEASE_STAGGER with reserved bits written");
+    wr_l(RegReleaseStagger, 32'h0000_00A7, AxiOkay, 4'b0001);
+    rd_check(RegReleaseStagger, 32'h12A7, "RELEASE_STAGGER after a low-byte write");
+    wr_l(RegReleaseStagger, 32'h0000_C500, AxiOkay, 4'b0010);
+    rd_check(RegReleaseStagger, 32'hC5A7, "RELEASE_STAGGER after a high-byte write");
+    wr_l(RegReleaseStagger, 32'h5A5A_0000, AxiOkay, 4'b1100);
+    rd_check(RegReleaseStagger, 32'hC5A7, "RELEASE_STAGGER after a write to reserved bytes only");
+    wr_l(RegReleaseStagger, 32'h0, AxiOkay, 4'b0000);
+    rd_check(RegReleaseStagger, 32'hC5A7, "RELEASE_STAGGER after a write without strobes");
+    wr_l(RegReleaseStagger, 32'h0);
+    rd_check(RegReleaseStagger, 32'h0, "RELEASE_STAGGER at 0");
+
+    // Foreign writes against a management value other than the reset value
+    for (int id = 0; id < 16; id++) begin
+      if (id == RequesterMgmt) continue;
+      wr_l(RegReleaseStagger, 32'h0000_FFFF, AxiSlverr, 4'hF, 4'(id));
+    end
+    rd_check(RegReleaseStagger, 32'h0, "RELEASE_STAGGER at 0 after writes by every other requester");
+    wr_l(RegReleaseStagger, 32'd64);
+    rd_check(RegReleaseStagger, 32'd64, "RELEASE_STAGGER restored");
+    expect_val[i] = 32'd64;
+  endtask
+
+  // First period boundary after the current cycle, from the register mirror's timebase
+  function longint unsigned next_boundary();
+    longint unsigned period = longint'(env.reg_ref.win) * longint'(env.reg_ref.per);
+    longint unsigned b = env.reg_ref.last_period_cycle;
+    while (b <= env.vif.cycle) b += period;
+    return b;
+  endfunction
+
   // Interrupt status bit 8 through a core mapped to a partition not in use.
   // The map error is produced by the allocator, so capping is enabled here.
-  task automatic check_w1c(longint unsigned boundary);
+  task automatic check_w1c();
     int unsigned settle = 2100;
+    longint unsigned boundary;
     progress("IRQ_STATUS write-one-to-clear");
     wr_l(RegCtrl, 32'h2);
     for (int c = 0; c < MaxCores; c++) wr_l(core_map_addr(c), 32'd0);
     wr_l(RegIrqEn, 32'h100);
+    check(env.reg_ref.periods > 0, "no period boundary seen before the interrupt check");
+    boundary = next_boundary();
+    progress($sformatf("core map with every core in partition 0 active from the boundary at cycle %0d", boundary));
     while (env.vif.cycle < boundary + settle) env.wait_cycles(1);
-    boundary += 4000;
+    boundary = next_boundary();
     wr_l(RegIrqStatus, 32'h3FF);
     rd_check(RegIrqStatus, 32'h0, "IRQ_STATUS bit 8 cleared with every core in partition 0", 32'h100);
     check(env.vif.irq == 1'b0, "interrupt high with IRQ_STATUS bit 8 clear");
     wr_l(core_map_addr(5), 32'd6);
     rd_check(core_map_addr(5), 32'd6, "pending CORE_MAP");
+    check(next_boundary() == boundary, "CORE_MAP write of core 5 ran past the boundary it was meant for");
     env.wait_cycles(2);
     rd_check(RegIrqStatus, 32'h0, "IRQ_STATUS bit 8 before the map becomes active", 32'h100);
     check(env.vif.irq == 1'b0, "interrupt high before the map becomes active");
@@ -461,7 +514,8 @@ class kpc_reg_test extends kpc_test_base;
     wr_l(RegIrqStatus, 32'h100);
     rd_check(RegIrqStatus, 32'h100, "IRQ_STATUS bit 8 cleared while its cause is present", 32'h100);
     wr_l(core_map_addr(5), 32'd1);
-    while (env.vif.cycle < boundary + 4000 + settle) env.wait_cycles(1);
+    boundary = next_boundary();
+    while (env.vif.cycle < boundary + settle) env.wait_cycles(1);
     rd_check(RegIrqStatus, 32'h100, "IRQ_STATUS bit 8 holds after the cause ends", 32'h100);
     wr_l(RegIrqStatus, 32'h0FF);
     rd_check(RegIrqStatus, 32'h100, "IRQ_STATUS bit 8 after writing 0 to it", 32'h100);
@@ -474,7 +528,6 @@ class kpc_reg_test extends kpc_test_base;
   endtask
 
   virtual task run();
-    longint unsigned second_boundary;
     foreach (env.core[c]) env.core[c].evt_en = 1'b0;
     progress("reset");
     start();
@@ -485,13 +538,12 @@ class kpc_reg_test extends kpc_test_base;
     check_ro();
     check_collisions();
     check_shadows();
-    second_boundary = env.release_cycle + 39999 + 4000;
     check_firewall();
     check_pred_rules();
+    check_release_stagger();
     check_ctrl_enables();
     check_dvfs_rules();
-    while (env.vif.cycle + 200 > second_boundary) second_boundary += 4000;
-    check_w1c(second_boundary);
+    check_w1c();
     progress($sformatf("%0d response latencies checked", latency_checked));
   endtask
 endclass
