@@ -69,7 +69,9 @@ class kpc_detector_model;
     flips = $urandom_range(1, 3);
     for (int k = 0; k < int'(flips); k++) begin
       int t = $urandom_range(1, NumTapsFixed - 2);
-      if (t - last >= 3 && t >= 1 && t <= NumTapsFixed - 2 && c[t-1] == c[t] && c[t+1] == c[t]) begin
+      // Keep two equal taps on each side, or the majority of a neighbour moves the edge
+      if (t - last >= 3 && t >= 1 && t <= NumTapsFixed - 2 && c[t-1] == c[t] && c[t+1] == c[t] &&
+          (t < 2 || c[t-2] == c[t]) && (t > NumTapsFixed - 3 || c[t+2] == c[t])) begin
         c[t] = ~c[t];
         last = t;
       end
