@@ -59,8 +59,13 @@ several times the CPU time it takes on a quiet machine. Every task passed in
 all four runs, and every cover was reached at the same step before and
 after.
 
+The ``kpc_droop_resp`` tasks gained the release slot after these runs. Their
+after figures come from one run of each task with ``FORMAL_TIMEOUT`` at 900 s,
+``level`` and ``bound`` side by side and the others after them, at a load of
+about 8 to 14, and are not side by side with the before figures.
+
 The tasks took 697 s and 725 s of CPU together before and 496 s and 516 s
-after. A run of the whole script with ``FORMAL_JOBS=2`` pinned to two cores
+after, without the release slot. A run of the whole script with ``FORMAL_JOBS=2`` pinned to two cores
 (``taskset -c 4,5``) took 588 s of CPU and 1,030 s of wall time before, at a
 load of about 20, and 524 s and 531 s after, at a load of about 16.
 
@@ -95,21 +100,27 @@ load of about 20, and 524 s and 531 s after, at a load of about 16.
      - every cover reached by step 11
    * - ``kpc_droop_resp`` ``level``
      - abc pdr
-     - 1 domain of 4 cores
-     - 3 s, 3 s
-     - 4 s, 3 s
+     - 1 domain of 4 cores, hold time and stagger up to 7
+     - 3 s, 3 s (without the release slot)
+     - 21 s
+     - proved (unbounded)
+   * - ``kpc_droop_resp`` ``bound``
+     - abc pdr
+     - 1 domain of 4 cores, hold time up to 7, stagger up to 3
+     - new
+     - 119 s
      - proved (unbounded)
    * - ``kpc_droop_resp`` ``action``
      - abc pdr
-     - 1 domain of 4 cores
-     - 2 s, 3 s
-     - 2 s, 3 s
+     - 1 domain of 4 cores, hold time and stagger up to 7
+     - 2 s, 3 s (without the release slot)
+     - 12 s
      - proved (unbounded)
    * - ``kpc_droop_resp`` ``cover``
      - smtbmc, yices
-     - 1 domain of 4 cores
-     - 1 s, 1 s
-     - 1 s, 1 s
+     - 1 domain of 4 cores, hold time and stagger up to 7
+     - 1 s, 1 s (without the release slot)
+     - 1 s
      - every cover reached by step 8
    * - ``kpc_droop_pred`` ``prove``
      - abc pdr
@@ -362,9 +373,14 @@ Paced release
 The harness ``kpc_droop_resp_fv`` runs one domain of four cores. The
 requested levels, ``prop_ceil``, the action, ``droop_disp``, the baseline
 table and the operating point are free in every cycle. ``hold_time`` is free
-but at most 7 and held from reset on. The harness computes the target of
-each core from the requested levels as the specification defines it and
-keeps its own model of the level, hold count, action register and carry.
+but at most 7 and held from reset on. ``release_stagger`` is free in every
+cycle but at most 7, and once it is 0 it stays 0. The specification does not
+say which position the release pointer loads when the stagger is off and
+several cores step in one cycle, so the harness never turns the stagger on
+after such a cycle. The harness computes the target of each core from the
+requested levels as the specification defines it and keeps its own model of
+the level, hold count, release count, release pointer, action register and
+carry.
 
 Task ``level`` holds the action at Stretch, so that ``stretch_o`` shows the
 level, and checks:
@@ -384,16 +400,40 @@ level, and checks:
      - Two drops of one core are at least ``hold_time`` cycles apart (one
        cycle for a hold time of 0).
    * - ``a_level_model``
-     - The level equals the model of the release table in every cycle.
+     - The level equals the model of the release table and the release slot
+       in every cycle.
+   * - ``a_slot_one``
+     - With the stagger above 0 in the cycle before, at most one core of the
+       domain drops at an edge.
+   * - ``a_slot_spacing``
+     - Two release steps of the domain are at least the stagger of the cycle
+       before the second one apart.
+
+Task ``bound`` holds the action at Stretch as well and checks
+``a_release_bound``. After a release step of a core, while its target stays
+below its level and the stagger does not change, the core steps again within
+``max(H + 3 x S, 4 x S)`` cycles, with a hold time of 0 counted as 1. The
+task sets the largest stagger to 3 (``StaggerMax``), so the bound is at most
+16 cycles and both terms of it occur. The harness counts the cycles since
+each core's last step in 6 bits. With staggers up to 7 the same check took
+430 s of CPU once together with task ``level``, and alone it was stopped at
+the 900 s time limit after 713 s of CPU, so it has its own task at the
+smaller size.
 
 Task ``action`` leaves the action free and checks that ``stretch_o``,
 ``droop_lim_o`` and ``droop_evt_o`` equal the model's values under the action
-and carry rule (``a_stretch_action``, ``a_limit_action``, ``a_event``). Both
-tasks check ``dom_stretch_o`` and the outputs during reset. PDR closes both
-without help.
+and carry rule (``a_stretch_action``, ``a_limit_action``, ``a_event``). All
+three tasks check ``dom_stretch_o`` and the outputs during reset. PDR closes
+them without help, so each proof holds for every depth.
 
-Left out: the count thresholds (``thr_o``), hold times above 7 and a hold
-time that changes while a core is above level 0.
+Task ``cover`` reaches a paced drop, a release to 0, a carried action, two
+cores waiting for the slot, a step of position 3 with position 0 due at a
+stagger of 1, and a second step of a core at exactly its bound.
+
+Left out: the count thresholds (``thr_o``), hold times and staggers above 7,
+the bound for staggers above 3, a hold time that changes while a core is
+above level 0, and a stagger turned on again after it was 0. The unit
+testbench and the property simulation check these with larger values.
 
 Droop prediction
 ----------------
@@ -814,7 +854,9 @@ few occur.
    * - ``tb_kpc_droop_resp_sva``
      - 1 domain of 4 cores
      - 40 segments of 5,000 cycles from reset, half with the action at
-       Stretch, half with random actions
+       Stretch, half with random actions, each with its own stagger (0, 1,
+       below, equal to or above the hold time, 64 or random up to 40),
+       changed at random while it is on
    * - ``tb_kpc_droop_pred_sva``
      - 1 domain of 4 cores
      - 40 segments of 5,000 cycles from reset, each with its own hold time,
@@ -835,7 +877,13 @@ against the next allocation. The allocator testbench passes on seeds 1, 2
 and 3, with 74 to 86 fitting and 78 to 90 oversubscribed publications, 15
 to 22 cores on missing partitions and at most 1,030 cycles from strobe to
 publication per seed. The droop, prediction and sequencer testbenches pass
-on seeds 1, 2 and 3. The prediction testbench fails unless at least 1,000
+on seeds 1, 2 and 3. The droop testbench checks the release slot and the
+bound with the same model and counters as the proof, with 16-bit counters
+and no limit on the stagger. It fails unless at least 1,000 drops, 100
+carried cycles, 1,000 slot steps, 1,000 waiting cycles and 100 release steps
+under the bound occur, and it saw 33,300 to 34,026 drops, 106,793 to 116,398
+carried cycles, 6,234 to 7,698 slot steps, 84,035 to 95,758 waiting cycles
+and 5,964 to 6,513 steps under the bound per seed. The prediction testbench fails unless at least 1,000
 rises, 1,000 drops, 200 releases on time and 2,000 enabled cycles at a
 threshold of 960 or more occur, and it saw 1,454 to 1,518 rises, 2,653 to
 2,761 drops, 384 to 431 releases on time and 3,970 to 4,134 such cycles per

@@ -12,6 +12,7 @@ out=$(cd "$out" && pwd)
 # Proof file and task, longest first so that the parallel runs finish together
 runs=(
   "kpc_alloc serial"
+  "kpc_droop_resp bound"
   "kpc_alloc surplus"
   "kpc_dvfs_seq active"
   "kpc_dvfs_seq active2_1"

@@ -286,6 +286,7 @@ package droop_path_tb_pkg;
     rand int unsigned guard_rate;
     rand int unsigned ramp_interval;
     rand int unsigned stagger_interval;
+    rand int unsigned release_stagger;
     rand int unsigned throttle_level;
     rand int unsigned wake_level;
     rand int unsigned en_rate;
@@ -316,6 +317,11 @@ package droop_path_tb_pkg;
         1 := 1,
         [2 : 20] := 4,
         [40 : 120] := 2
+      };
+      release_stagger dist {
+        StaggerReset := 3,
+        [1 : 20] := 2,
+        [21 : 150] := 1
       };
       throttle_level <= 15;
       wake_level <= 15;

@@ -15,6 +15,7 @@ module tb_droop_path;
   logic                        rst_ni;
   glob_regs_t                  glob;
   dom_regs_t  [ND-1:0]         dom;
+  time_t                       stagger;
   baseline_t  [ND-1:0]         baseline;
   dom_state_t [ND-1:0]         dom_state;
   logic       [NC-1:0][NT-1:0] code;
@@ -47,18 +48,19 @@ module tb_droop_path;
   kpc_droop_resp #(
       .Cfg(KpcDefaultCfg)
   ) u_resp (
-      .clk_i        (clk),
-      .rst_ni       (rst_ni),
-      .glob_i       (glob),
-      .dom_i        (dom),
-      .baseline_i   (baseline),
-      .dom_state_i  (dom_state),
-      .req_level_i  (req_level),
-      .thr_o        (thr),
-      .stretch_o    (stretch),
-      .droop_lim_o  (droop_lim),
-      .dom_stretch_o(dom_stretch),
-      .droop_evt_o  (droop_evt)
+      .clk_i            (clk),
+      .rst_ni           (rst_ni),
+      .glob_i           (glob),
+      .dom_i            (dom),
+      .release_stagger_i(stagger),
+      .baseline_i       (baseline),
+      .dom_state_i      (dom_state),
+      .req_level_i      (req_level),
+      .thr_o            (thr),
+      .stretch_o        (stretch),
+      .droop_lim_o      (droop_lim),
+      .dom_stretch_o    (dom_stretch),
+      .droop_evt_o      (droop_evt)
   );
 
   kpc_ramp_lim #(
@@ -113,6 +115,7 @@ module tb_droop_path;
     glob.wake_level = disp_t'(pin.wake_level);
     glob.ramp_interval = 16'(pin.ramp_interval);
     glob.stagger_interval = 16'(pin.stagger_interval);
+    stagger = time_t'(rin.stagger);
     for (int d = 0; d < ND; d++) begin
       dom[d] = '0;
       dom[d].hold_time = 16'(rin.hold_time[d]);
@@ -294,6 +297,7 @@ module tb_droop_path;
     rin.action = ep.action;
     pin.ramp_interval = ep.ramp_interval;
     pin.stagger_interval = ep.stagger_interval;
+    rin.stagger = ep.release_stagger;
     pin.throttle_level = ep.throttle_level;
     pin.wake_level = ep.wake_level;
     if (ep.monotone) begin
@@ -347,6 +351,7 @@ module tb_droop_path;
       if ($urandom_range(999) < ep.action_rate) rin.action = $urandom_range(2);
       if ($urandom_range(999) < 2) pin.ramp_interval = $urandom_range(10);
       if ($urandom_range(999) < 2) pin.stagger_interval = $urandom_range(10);
+      if ($urandom_range(999) < 2) rin.stagger = $urandom_range(100, 1);
 
       if (i == reset_at) begin
         block_reset($urandom_range(3));
@@ -382,6 +387,7 @@ module tb_droop_path;
     reset_quiet = 0;
     en = 1'b1;
     rin.action = 0;
+    rin.stagger = StaggerReset;
     for (int l = 0; l < 4; l++) rin.droop_disp[l] = 15;
     for (int d = 0; d < ND; d++) begin
       program_domain(d, 1'b1);
