@@ -10,8 +10,10 @@ findings from reading the RTL, its known issues and the independent checks,
 R-21 to R-34 come from a search of the design for any flag, cap or
 state that only an event which it prevents itself could clear, R-35 and
 R-36 from the design and the first target runs of droop prediction, and
-R-37 from the simulation model of the RAM macros. DR-14 to
-DR-17 are the review findings against the prediction plan. The table
+R-37 from the simulation model of the RAM macros, and R-38 and R-39 from the
+measured ring of the droop release. DR-14 to DR-17 are the review findings
+against the prediction plan, and DR-18 the finding against the release
+stagger. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
 unless they name a unit testbench (``dv/unit/<unit>``).
@@ -201,6 +203,21 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - ``pred_target_capped`` (a step under a peak throttle predicted like a
        free one), ``pred_target_beside`` (a step beside a stretch release of
        another core), ``dv/unit/droop_pred``
+   * - DR-18
+     - Medium
+     - Hold time 100, release stagger 200, four cores of a domain due in
+       cycle 0. They step at 0, 200, 400 and 600. The first core is due
+       again at 100 but is behind the other three in round-robin order and
+       steps at 800, 700 cycles after its hold expired, beyond a bound of
+       (n - 1) x S = 600 cycles after expiry.
+     - The bound is stated as consecutive steps of one core at most
+       max(H + (n - 1) x S, n x S) cycles apart, a hold time of 0 counted as
+       1 (Droop response, Release stagger). The RTL asserts it, and the
+       proof shows it for a stagger up to 3.
+     - ``ind_droop_stagger`` (the case as written, steps at +0, +200, +400,
+       +600 and +800, every gap against the bound), ``dv/unit/droop_resp``
+       (the same case and random H and S), ``kpc_droop_resp bound`` in
+       ``make formal``, ``kpc_droop_hold_test``
    * - R-1
      - High
      - A domain at ratio 30 and code 144 (minimum 140, guardband 4). DVFS is
@@ -769,3 +786,33 @@ unless they name a unit testbench (``dv/unit/<unit>``).
      - ``dv/unit/cur_lim`` (fails on the earlier ring with the macro model),
        ``slow_sustained``, ``slow_sust_vfall``, ``slow_sust_tenant``,
        ``ind_lim_bucket_short``
+   * - R-38
+     - High
+     - Every core of a domain took its stretch release step in the same
+       cycle. At full load the step from level 1 to 0 raised four cores by
+       two dispatch slots each at once, a static step of 4.27 mV, and the
+       plant rang 2.64 to 2.72 mV past the new level (0.62 of the step at
+       20 and 40 MHz). With the level 1 entry 1 mV below the full-load
+       level the ring entered level 1 again and the domain never settled,
+       so ``pred_target_step_droop_20`` and ``_40`` failed.
+     - A domain takes at most one release step per release stagger
+       interval, the cores whose holds have expired in round-robin order
+       (Droop response, Release stagger). At the reset interval of 64
+       cycles each step rings 0.66 to 0.68 mV, 0.250 of the unstaggered
+       ring at both resonances.
+     - ``kpc_droop_ring`` (the ring with the stagger off and at 64, at 20
+       and 40 MHz, target at most 0.40 of the unstaggered ring),
+       ``pred_target_step_droop_20`` and ``_40`` at seeds 1 to 4
+   * - R-39
+     - Medium
+     - With the stagger in place the droop step targets still failed,
+       because the detector model of the testbench flipped single taps next
+       to the thermometer edge. The three-tap majority then moved the edge
+       by one tap, against the model's own rule that it makes only bubbles
+       that the majority removes, and a core at full load read one count
+       below the level 1 entry.
+     - The detector model flips a tap only where the two taps on each side
+       equal it. The front end is unchanged. A one-count move of the edge
+       is not modelled and is listed as a limit of the plant model.
+     - ``pred_target_step_droop_20`` and ``_40`` (seeds 1 to 4, depth ratio
+       0.302 to 0.509, loss 6.90% to 6.91%)
