@@ -32,6 +32,11 @@ testbench models.
   propagation inside the domain, stretch at edge 2 and the dispatch limit at
   edge 3 after the code is sampled. Droop action (stretch, throttle or both)
   switches at a period boundary with the union of both actions during a droop.
+- Release stagger (added after release 1.0): a domain takes at most one
+  release step per release stagger interval (RELEASE_STAGGER, reset 64
+  cycles), the cores whose holds have expired in round-robin order, so that
+  the release of a domain at full load rings the rail a quarter as deep as
+  when all four cores step together.
 - Droop prediction (added after release 1.0): a fast and a slow average of
   each core's dispatch slots, a domain rise against a threshold, a
   prediction level with entry level and paced release, and a release mask
@@ -136,6 +141,8 @@ reset timebase unless the test says otherwise.
 | Stretch after a code crosses threshold | within 3 cycles | 3 cycles worst (edge 2), all 32 cores at once included | `make test-top` (`kpc_droop_*`) |
 | Dispatch limited after a crossing | within 4 cycles | 4 cycles worst (edge 3) | `make test-top` (`kpc_droop_*`) |
 | Release | never skips a level, one level per hold time | no skip, no early step, hold 0 to 65535 | `make test-top` (`kpc_droop_hold_test`) |
+| Release stagger at the pins | one level at a time, no step sooner than H after the core's last change, release steps of a domain at least S apart, steps of one core at most max(H + 3S, 4S) apart | 0 errors in 186,293 pin checks per seed, 1,424 to 1,484 release steps, slot given 308 to 331 times in each round-robin position, longest gap 800 against a bound of 800 (H = 100, S = 200) | `make test-top` (`ind_droop_stagger`, seeds 1 and 2) |
+| Ring of a domain's stretch release at full load, stagger at its reset value against the stagger off | at most 40% | 0.250 at 20 MHz (0.68 against 2.72 mV) and 0.250 at 40 MHz (0.66 against 2.64 mV) | `make test-top` (`kpc_droop_ring`) |
 | Allocation against exact water-filling | within 1% of the limit | 0.0068% of the limit worst, total never above it, leakage and unmapped reservations included | `make test-top` (`pwr_alloc_random`) |
 | Allocation time | 2,000 cycles | 1,024 cycles worst | `make test-top` (`pwr_alloc_latency`) |
 | Guarantee returned | within 2 control periods | 1 period, every policy | `make test-top` (`pwr_alloc_return`) |
@@ -175,8 +182,8 @@ reset timebase unless the test says otherwise.
 | Line coverage | 90% | 99.6% (690 of 693 points), 29 points excluded with reasons | `make coverage` |
 | Branch coverage | 90% | 98.6% (1,036 of 1,051) | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 284 of 293 hit, 9 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached), 0 holes, the prediction groups included | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most 2) | 33 rows: 30 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +578.1 ps worst setup slack, 0 of 86,638 endpoints violating (rail check voltage to the sustained limit power), 407,613 cells with the predictor and the counters on macros (+464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
+| Mutants | every row killed, proved equivalent or waived (at most 2) | 37 rows: 34 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +578.1 ps worst setup slack, 0 of 86,956 endpoints violating (rail check voltage to the sustained limit power), 408,342 cells with the release stagger (407,613 with the predictor and the counters on macros, +464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
 beside the other stages) passes from a clean clone with an empty HOME and
@@ -200,7 +207,8 @@ heavier load the same tasks took up to ten times the CPU time.
 | --- | --- | --- | --- |
 | Sequencer ordering: voltage before a frequency raise, rail never below the active table's minimum of the locked (and requested) ratio in every cycle with table writes between disable and enable free, four-phase order | 1 domain, full V/F table | proved, k-induction at k = 1 in three tasks (handshake and state checks, then the checks against the active table and against an unchanged table, each assuming the groups proved before it) | 79 s (order 8, active 52, kept 19) |
 | The same | 2 domains | proved, k-induction at k = 1 in five tasks (the table checks one domain per task) | 176 s (order2 18, active2 61 and 58, kept2 20 and 19) |
-| Paced release: rise only to the target, one level per hold time at most | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 11 s |
+| Paced release: rise only to the target, one level per hold time at most, the release slot (one step per domain per edge with the stagger on, steps of a domain at least S apart) and a cycle model of the levels with Q and p | 1 domain of 4 cores, hold time and stagger up to 7 | proved, unbounded (PDR) | 21 s |
+| Release bound: consecutive steps of one core at most max(H + 3S, 4S) apart | 1 domain of 4 cores, hold time up to 7, stagger up to 3 | proved, unbounded (PDR) | 119 s |
 | Prediction level: rise only to the entry level while enabled and never at a threshold of 960 or more (out of reach of 15 slots per core), one level per hold time at most, exactly one hold time after a level change when never over since | 1 domain of 4 cores, hold time up to 7 | proved, unbounded (PDR) | 4 s |
 | Prediction rules, one edge at a time: input register and pin history, mask count, both accumulator updates exact and without overflow (the masked load with its saturation), settle onto a constant input from either side without passing it and stay there, bounds, no rise after a masked update, the domain rise from whole slots, the threshold compare and the level table | 1 domain of 4 cores, any hold time, averages under legal shifts | proved, k-induction at k = 1 | 11 s (whole predictor proof 18 s, measured later on the same shared machine at a load of about 25) |
 | Allocator stages: search grants within the budget and equal to the claims when they fit, core parts within partition budgets, domain budgets within their bound | 2 partitions, 2 cores, 1 domain | proved, k-induction at k = 4 | 39 s |
@@ -392,6 +400,22 @@ indices. That of `kpc_alloc` has 18,197 cells against 18,283, because
 synthesis mapped its logic differently. `kpc_cfg_axi`, `kpc_cur_lim_rail`,
 `kpc_cur_lim_sock` and `kpc_droop_fe` have the netlists of the release.
 
+The release stagger changed the netlists of four units: `kpc_droop_resp`
+and the three configuration parts that hold, decode and read back
+RELEASE_STAGGER. `make pnr-netlists` before and after the change gave a new
+SHA-256 for these four and the same one for the other 14 units, because the
+register reaches the droop response on a port of its own and the global
+register struct is unchanged. The four were laid out in one `make pnr` run
+with `KPC_PNR_UNITS`, 2 threads each, each from the netlist whose SHA-256
+`make pnr-netlists` gives on the RTL of this commit.
+
+| Unit | Size | Cells synthesized | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
+| --- | --- | ---: | ---: | --- | --- | --- |
+| kpc_droop_resp | reduced | 1,463 | 1,887 | +784.59 / +28.26 | +1372.86 / +19.90 | pass |
+| kpc_cfg_regs | reduced | 5,786 | 8,022 | +650.63 / +20.43 | +1055.71 / +13.75 | pass |
+| kpc_cfg_read | reduced | 1,973 | 3,402 | +665.93 / +44.82 | +1035.73 / +27.15 | pass |
+| kpc_cfg_decode | reduced | 141 | 216 | +1045.60 / +118.50 | +1264.33 / +72.30 | pass |
+
 The reduced top's synthesized netlist of release 1.0 (142,104 cells)
 passes `make gate` (0 cycles with an unknown control output in the 200
 cycles after a reset from X), `make gate-smoke` (identification and register
@@ -404,15 +428,23 @@ edges, and the paced release at edges 67, 131 and 195 as expected, 0 cycles
 with an unknown control output in 40,330), in 68 s, 83 s and 5,112 s of
 simulation.
 
-The netlist of the present RTL (124,384 cells, with the predictor and the
-counters on the two macros, which Icarus simulates with the macro models
-that give X read data outside the cycle after a read) passes `make gate`
-(0 cycles with an unknown control output) and `make gate-smoke` (the same
-checks) in 45 s and 58 s of simulation, and `make gate-throttle` (the
-same checks and figures as on the release's netlist: the level 0 limit of
-14 at edge 40,004, dispatch 3 and 11 within 4 edges, release steps at edges
-67, 131 and 195, 0 cycles with an unknown control output in 40,330) in
+The netlist of the RTL with the predictor (124,384 cells, with the counters
+on the two macros, which Icarus simulates with the macro models that give X
+read data outside the cycle after a read) passed `make gate`, `make
+gate-smoke` and `make gate-throttle` (release steps at edges 67, 131 and
+195, 0 cycles with an unknown control output in 40,330) in 45 s, 58 s and
 2,673 s of simulation.
+
+The netlist of the present RTL, with the release stagger (124,793 cells),
+passes `make gate` (0 cycles with an unknown control output in the 200 after
+reset), `make gate-smoke` (RELEASE_STAGGER reads 64, stretch level 3 within
+3 edges of the droop code, 0 unknown outputs in 546 cycles) and `make
+gate-throttle` (the level 0 limit of 14 at edge 40,004, dispatch 3 and 11
+within 4 edges, then the staggered release of the two cores of the domain:
+core 1 to 14 at edge 67 and core 0 to 7, 11 and 14 at edges 131, 195 and
+259, as the release rule gives with a hold time and stagger of 64 and the
+pointer left at core 0 by the earlier release, 0 cycles with an unknown
+control output in 40,522) in 18 s, 35 s and 1,938 s of simulation.
 
 ## Release status
 
@@ -420,8 +452,8 @@ Release 1.0 is commit 165ec11 ("Give the layouts of the last four units and
 state release 1.0"), whose RTL and tests are those of b3f4726. Every feature
 of the requirements is built in it, no known data corruption or hang is
 open, and these checks pass on it. The commits after it add droop
-prediction, closed with its own layouts, gate-level runs and synthesis (see
-Layout and Added after release 1.0). The figures in the table below are
+prediction and the release stagger, each closed with its own layouts,
+gate-level runs and synthesis (see Layout and Added after release 1.0). The figures in the table below are
 those of the release.
 
 | Check | Figure | Target |
@@ -450,9 +482,9 @@ stretch).
 | Prediction event and level-cycle counters | as the telemetry rules state | about 200 reads per seed equal to the model, at the cycles where the window update switches from old to new values | `make test-top` (`ind_pred_count`) |
 | Droop depth of an all-core step from 3 to 15 slots over 16 cycles, current 4 cycles behind, below the level settled at full load | at most 70% of the depth with prediction off | seeds 1 to 4: 0.302 to 0.311 at 20 MHz (1.33 against 4.29 to 4.42 mV), 0.500 to 0.509 at 40 MHz (1.32 against 2.59 to 2.64 mV); with the static drop included 0.897 to 0.901 and 0.953 to 0.955 | `make test-top` (`pred_target_step_20`, `pred_target_step_40`, seeds 1 to 4) |
 | Slots lost to prediction in the 2,000 cycles after that step | at most 10% | 6.82% to 6.83% over seeds 1 to 4 at both resonances | `make test-top` (`pred_target_step_20`, `pred_target_step_40`, seeds 1 to 4) |
-| The same step with the level 1 entry of the detectors 1 mV below the level settled at full load, so that the droop path acts with and without prediction | depth at most 70%, lost slots at most 10% | seeds 1 to 4: at 20 MHz 0.609 to 0.632 (2.68 to 2.71 against 4.29 to 4.42 mV) and 3.76% to 3.82% lost; at 40 MHz 1.000 (2.64 against 2.64 mV), missed, and 3.72% to 3.86% lost; with the static drop included 0.942 to 0.947 and 1.000. The droop path cycles to the end of the window in both runs (see Known issues) | `make test-top` (`pred_target_step_droop_20`, `pred_target_step_droop_40`, seeds 1 and 2, known failures) |
+| The same step with the level 1 entry of the detectors 1 mV below the level settled at full load, so that the droop path acts with and without prediction | depth at most 70%, lost slots at most 10%, pins free and the plant settled at the end | seeds 1 to 4: at 20 MHz 0.302 to 0.311 (1.33 against 4.29 to 4.42 mV), at 40 MHz 0.500 to 0.509 (1.32 against 2.59 to 2.64 mV), 6.90% to 6.91% lost, pins free and settled in every run. With every core of a domain releasing together the droop path cycled to the end of the window (depth 1.000 at 40 MHz); the release stagger and the detector model fix (design review R-38 and R-39) end that | `make test-top` (`pred_target_step_droop_20`, `pred_target_step_droop_40`, seeds 1 to 4) |
 | Slots lost in steady traffic, every slot used with probability 1/2, 10^6 cycles | at most 1% | 0.0196%, 736 triggers per 10^6 cycles over 8 domains, measured on a unit bench of the predictor and the ramp limiter | `make test-unit` (`pred_traffic`) |
-| Release of a prediction, and of a droop in stretch, throttle and both, under constant full demand | level 0, stays there, no new trigger | prediction released to 15 after 622 cycles, one slot per ramp interval; droop releases after 195, 196 and 196 cycles with 0 prediction events | `make test-top` (`pred_target_release`) |
+| Release of a prediction, and of a droop in stretch, throttle and both, under constant full demand | level 0, stays there, no new trigger | prediction released to 15 after 622 cycles, one slot per ramp interval; droop releases after 771, 772 and 772 cycles with the release stagger at its reset value (195 to 196 without it) and 0 prediction events | `make test-top` (`pred_target_release`) |
 | Load step under a peak throttle, and beside a stretch release of another core | predicted like any other | limit at the pins in the same cycle as on a free twin domain | `make test-top` (`pred_target_capped`, `pred_target_beside`) |
 | Predictor outputs against the unit bench's model | exact in every cycle | 0 errors in 5.3 to 6.4 million checks per seed, seeds 1, 7 and 42 | `make test-unit` (`droop_pred`) |
 | Prediction level: rise only to the entry level, one level per hold time | proved | unbounded (PDR), 1 domain of 4 cores | `make formal` |
@@ -503,6 +535,32 @@ three rows; and `.ci/run` passes inside its aims in the runs of the CI
 section (1,066 s on 8 cores, 1,861 s pinned to 2, each with other builds on
 the machine).
 
+### Release stagger
+
+The droop release of a domain is staggered (Droop response, Release stagger
+in the specification). Before it every core of a domain took its release
+step in the same cycle, and at full load the step from level 1 to 0 rang the
+rail 0.62 of its 4.27 mV static step past the new level, so a domain whose
+level 1 entry sat near its full-load level entered level 1 again and never
+settled. Now a domain takes at most one release step per RELEASE_STAGGER
+cycles (reset 64, 0 for none). Cores whose holds have expired take the slot
+in round-robin order, a waiting core keeps its level and its hold count, and
+a rise is taken at once. The steps of one core are at most max(H + 3S, 4S)
+apart. The figures are in Measured results (`ind_droop_stagger`,
+`kpc_droop_ring`) and in the prediction table above
+(`pred_target_step_droop_20` and `_40`, which now pass).
+
+The closure on this commit: the droop response unit testbench and the
+droop path testbench model the slot, and the paced-release proof has the
+slot and the bound (see Formal); `make synth` passes at full size (408,342
+cells, +578.1 ps); `make pnr` passes for the four units whose netlists
+changed (see Layout); `make gate`, `make gate-smoke` and `make
+gate-throttle` pass on the new netlist; the cover groups `cg_release` (a
+step at the pins in each round-robin position, stagger on and off) and
+`cg_release_wait` (a core waiting, by level and by the number of cores
+waiting) are in the test plan; and the mutant table has four rows on the
+changed lines, M37 to M40, all killed.
+
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
@@ -531,37 +589,27 @@ missed target or a weakness found by a test, a probe or reasoning.
   is at its last ramp step (14 to 15), about 630 cycles after the step, which
   every core of a domain takes in the same cycle and which does not depend on
   the state before the step.
-- `pred_target_step_droop_20` and `pred_target_step_droop_40` fail on every
-  seed (seeds 1 to 4 run). With prediction the step falls only about 1.3 mV
-  below the full-load level, so the level 1 entry is placed 1 mV below it for
-  the droop path to act in both runs. The droop path then never comes to
-  rest. A release of stretch level 1 raises every core of the domain from 13
-  to 15 slots in one cycle, which rings the rail 2.6 to 2.7 mV below the
-  full-load level and enters level 1 again, 23 to 25 times per domain in the
-  2,000 cycles without prediction and 16 to 18 times with it. At 40 MHz this
-  ring is deeper than the step in both runs, so the depth ratio is 1.000 and
-  the depth target is missed. At 20 MHz both targets are met, but the checks
-  that the plant settles and that the pins are free at the end of the window
-  fail. At seed 1, margins of 0.5 to 2.0 mV gave the same cycling, and a
-  margin of 3.0 mV left the droop path idle with prediction in 7 of 8
-  domains at 20 MHz and in every domain at 40 MHz. The bubbles of the
-  detector model can move the count by one next to the edge of the code, so
-  a margin under one count (2.5 mV) also lets noise start a droop.
-  `kpc_droop_ring` measures the cause: every stretch release step moves the
-  four cores of a domain by 2 slots each in the same cycle (4.27 mV static),
-  and the plant rings 2.64 to 2.72 mV past the new level at 20 and 40 MHz,
-  0.62 of the step as its damping gives. No hold time, propagation ceiling,
-  droop action or throttle table settles the variant while level 1 acts,
-  because the 5 mV hysteresis needs a release of at least 4 mV. In a
-  testbench emulation, releasing one core at a time, at least 64 cycles
-  apart, rang 0.66 to 0.68 mV. That would need a release stagger within a
-  domain, which the specification's release rule (every core steps exactly
-  one hold time after its target falls) does not allow. It is not built.
+- The detector model of the testbench makes only bubbles that the
+  three-tap majority removes, two taps or more from the edge of the
+  thermometer code. A bubble next to the edge, which moves the count by one
+  after the majority, is not modelled. With the level 1 entry within one
+  count (2.5 mV) of the full-load level, such a bubble alone would start a
+  droop, as it did in `pred_target_step_droop_20` and `_40` before the model
+  was corrected (design review R-39).
+- The release stagger slows the release of a domain whose four cores all
+  wait: 12 steps from level 3 take 768 cycles at the reset values, against
+  192 without the stagger. `pred_target_release` reaches level 0 after 771
+  to 772 cycles in every action.
+- The stagger bound max(H + 3S, 4S) is proved for a stagger up to 3 only.
+  With a stagger up to 7 the proof task did not finish within its 900 s
+  limit. Simulation checks it at any value (`ind_droop_stagger`,
+  `dv/unit/droop_resp`, the assertion in the RTL).
 - Steady traffic triggers prediction 736 times in 10^6 cycles over 8 domains
   at the reset settings, at a cost of 0.0196% of the slots.
 - A droop release in throttle and both actions raises the dispatch limit of
-  every core of a domain together (4, 8, 12, 15 at the hold-time pace), as
-  specified. The ringing of those steps is not measured by any target.
+  one core of a domain per stagger interval (4, 8, 12, 15 at the hold-time
+  pace). `kpc_droop_ring` measures the ring of stretch releases only, so the
+  ringing of those throttle steps is not measured by any target.
 - The predictor proof checks the averages only under legal shifts, and the
   unit relies on the register block to refuse illegal ones. The settling of
   an average onto a constant input is proved as a step towards the input in
@@ -589,18 +637,20 @@ missed target or a weakness found by a test, a probe or reasoning.
   specified and is not checked by any test.
 - `slow_hang_leak_fault` was written from the thermal rules by a reviewer
   who had read the RTL, so it is not an independent test.
-- The design is 401,956 cells, about four times the architecture's estimate
+- The design is 408,342 cells, about four times the architecture's estimate
   of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work
   was offset by the review fixes; see Area.
 - The telemetry counters use two `fakeram7_128x64` macros, 32 of 128 words
   each, so three quarters of their 16,384 bits are unused. The platform has
   no 32-word macro of 128 bits, and one 64-bit macro would need a counter
   update that handles two counters a word.
-- The mutant table has 33 rows in use. M10 left it because it does not
+- The mutant table has 37 rows in use. M10 left it because it does not
   build, and M11 and M13 because their lines are gone from the
   sustained-limit and thermal units. Two later draws added M32 (current
   limits) and M33 (thermal unit) to bring it back to 30, and the predictor's
-  draw added M34 to M36.
+  draw added M34 to M36. The draw on the changed lines of the droop
+  response for the release stagger added M37 to M40, all killed by its unit
+  testbench.
 - The CI time is measured on this machine only, and both figures (1,861 s
   pinned to 2 cores, 1,066 s on 8) were taken with other builds on the
   machine. No run on an idle machine was made.
