@@ -245,6 +245,88 @@ package kpc_pkg;
     counter_t data;
   } cnt_rsp_t;
 
+  // Die-to-die sideband
+  localparam int unsigned D2dTagW = 2;
+  localparam int unsigned DieWeightW = 8;
+  localparam int unsigned SilentCountW = 8;
+
+  typedef logic [D2dTagW-1:0] d2d_tag_t;
+  typedef logic [DieWeightW-1:0] die_weight_t;
+  typedef logic [SilentCountW-1:0] silent_count_t;
+
+  typedef enum logic [1:0] {
+    RoleStandalone = 2'd0,
+    RolePrimary    = 2'd1,
+    RoleSecondary  = 2'd2
+  } role_e;
+
+  typedef enum logic {
+    MsgGrant  = 1'b0,
+    MsgReport = 1'b1
+  } d2d_kind_e;
+
+  // Grant: value is the grant. Report: value is the holding, guar and demand
+  // the die's guaranteed claim and total claim. Fields a kind does not use are 0.
+  typedef struct packed {
+    d2d_kind_e kind;
+    d2d_tag_t  tag;
+    pwr_t      value;
+    pwr_t      guar;
+    pwr_t      demand;
+  } d2d_msg_t;
+
+  typedef struct packed {
+    logic     valid;
+    d2d_msg_t msg;
+  } d2d_tx_req_t;
+
+  typedef struct packed {logic ready;} d2d_tx_rsp_t;
+
+  typedef struct packed {
+    logic     link_up;
+    logic     valid;
+    d2d_msg_t msg;
+  } d2d_rx_t;
+
+  // Exchange registers as kpc_d2d sees them (active copies for shadowed fields)
+  typedef struct packed {
+    role_e         role;
+    die_weight_t   weight_primary;
+    die_weight_t   weight_secondary;
+    pwr_t          peer_reserve;
+    pwr_t          uncapped_draw;
+    pwr_t          grant_step;
+    time_t         resend_interval;
+    silent_count_t silent_count;
+  } d2d_regs_t;
+
+  // Exchange state for the status registers
+  typedef struct packed {
+    role_e    role;
+    logic     link_up;
+    logic     peer_valid;
+    logic     grant_outstanding;
+    logic     oversub;
+    d2d_tag_t grant_tag;
+    pwr_t     reservation;
+    pwr_t     holding;
+    pwr_t     grant;
+    pwr_t     peer_guar;
+    pwr_t     peer_demand;
+  } d2d_status_t;
+
+  // Exchange events for the counters and interrupts, one cycle each except
+  // link_down, which is high in every cycle with the link down and the role active
+  typedef struct packed {
+    logic grant_sent;
+    logic resend;
+    logic report_rx;
+    logic link_down;
+    logic link_lost;
+    logic silent;
+    logic oversub;
+  } d2d_evt_t;
+
   // Timebase strobes, one cycle each
   typedef struct packed {
     logic window;
