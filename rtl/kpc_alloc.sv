@@ -20,13 +20,18 @@ module kpc_alloc
     input  pwr_t       [Cfg.NumDomains-1:0] dom_cap_i,
     input  pwr_t       [Cfg.NumDomains-1:0] dom_sust_pwr_i,
     input  pwr_core_t  [  Cfg.NumCores-1:0] core_leak_i,
+    input  pwr_t                            die_limit_i,
+    input  logic                            cut_i,
     output logic                            busy_o,
     output logic                            done_o,
+    output logic                            cut_done_o,
     output pwr_t       [  Cfg.NumParts-1:0] part_budget_o,
     output pwr_core_t  [  Cfg.NumCores-1:0] core_budget_o,
     output logic                            socket_oversub_o,
     output logic       [Cfg.NumDomains-1:0] dom_oversub_o,
-    output logic                            map_error_o
+    output logic                            map_error_o,
+    output pwr_t                            claim_guar_o,
+    output pwr_t                            claim_total_o
 );
 
   localparam int unsigned NP = Cfg.NumParts;
@@ -58,17 +63,24 @@ module kpc_alloc
   } state_e;
 
   state_e state_q;
+  logic boundary;
+  logic cut_start;
   logic start;
+  logic cut_run_q;
+  logic cut_ready_q;
   logic busy_q;
   logic done_q;
+  logic cut_done_q;
 
   // Allocation inputs
-  pwr_t plat_limit_q;
+  pwr_t ext_limit_q;
   pwr_t limit_q;
   pwr_t [ND-1:0] dom_cap_q;
   pwr_t [ND-1:0] dom_sust_q;
   pwr_t [NP-1:0] demand_q;
   pwr_t [NP-1:0] dmin_cap_q;
+  pwr_t [NP-1:0] guar_claim_q;
+  logic [NP-1:0] part_on_q;
   logic [NC-1:0] member;
   logic [NC-1:0] member_q;
   logic map_error_q;
@@ -122,6 +134,21 @@ module kpc_alloc
   pwr_t serial_floor;
   pwr_t serial_top;
 
+  // Die claims, one partition per cycle beside the reservations
+  step_t die_step_q;
+  logic die_d1_valid_q;
+  pwr_t die_d1_guar_q;
+  pwr_t die_d1_leak_q;
+  pwr_t die_d1_top_q;
+  logic die_d2_valid_q;
+  pwr_t die_d2_guar_q;
+  pwr_t die_d2_total_q;
+  pwr_t die_guar_q;
+  pwr_t die_total_q;
+  logic [PwrW:0] die_guar_sum;
+  logic [PwrW:0] die_total_sum;
+  logic reserve_go;
+
   // Core and domain phases
   pwr_core_t [NC-1:0] core_claim;
   logic claims_ready;
@@ -159,7 +186,10 @@ module kpc_alloc
     return length;
   endfunction
 
-  assign start = tick_i.period && glob_i.cap_en;
+  // Start a boundary allocation at the strobe, or a cut on the claims of the last one
+  assign boundary = tick_i.period && glob_i.cap_en;
+  assign cut_start = cut_i && glob_i.cap_en && cut_ready_q && !busy_q && !tick_i.period;
+  assign start = boundary || cut_start;
   assign hard_cap = (glob_i.policy == PolicyHardCap);
   assign strict = (glob_i.policy == PolicyStrict);
 
@@ -186,32 +216,53 @@ module kpc_alloc
     end
   end
 
-  // Sample the platform limit at the strobe
+  // Sample the platform and die limits at the start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plat_limit_q <= '0;
+      ext_limit_q <= '0;
     end else if (start) begin
-      plat_limit_q <= plat_pwr_limit_i;
+      ext_limit_q <= (die_limit_i < plat_pwr_limit_i) ? die_limit_i : plat_pwr_limit_i;
     end
   end
 
-  // Read the active registers after the strobe
+  // Mark a run as a cut, and keep the claims of a published boundary allocation for cuts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_run_q   <= 1'b0;
+      cut_ready_q <= 1'b0;
+    end else begin
+      if (start) begin
+        cut_run_q <= cut_start;
+      end
+      if (boundary || (tick_i.period && !glob_i.cap_en)) begin
+        cut_ready_q <= 1'b0;
+      end else if ((state_q == StDomain) && dom_done && !cut_run_q) begin
+        cut_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  // Read the active registers after the strobe, and only the limit in a cut
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_q     <= '0;
       dom_cap_q   <= '0;
       dom_sust_q  <= '0;
       demand_q    <= '0;
+      part_on_q   <= '0;
       member_q    <= '0;
       map_error_q <= 1'b0;
     end else begin
       if (state_q == StSetupLimit) begin
-        limit_q     <= (glob_i.socket_limit < plat_limit_q) ? glob_i.socket_limit : plat_limit_q;
+        limit_q <= (glob_i.socket_limit < ext_limit_q) ? glob_i.socket_limit : ext_limit_q;
+      end
+      if ((state_q == StSetupLimit) && !cut_run_q) begin
         dom_cap_q   <= dom_cap_i;
         dom_sust_q  <= dom_sust_pwr_i;
         map_error_q <= 1'b0;
         for (int p = 0; p < NP; p++) begin
-          demand_q[p] <= (in_use[p] && has_core[p]) ? part_i[p].demand : '0;
+          part_on_q[p] <= in_use[p] && has_core[p];
+          demand_q[p]  <= (in_use[p] && has_core[p]) ? part_i[p].demand : '0;
         end
         for (int c = 0; c < NC; c++) begin
           member_q[c] <= member[c];
@@ -261,6 +312,7 @@ module kpc_alloc
       eng_claim_shift_q <= '0;
       eng_claim_q       <= '0;
       dmin_cap_q        <= '0;
+      guar_claim_q      <= '0;
       order_pos_q       <= '0;
     end else begin
       eng_start_q <= 1'b0;
@@ -275,6 +327,18 @@ module kpc_alloc
           end
           eng_claim_q[p] <= claim;
           dmin_cap_q[p]  <= (demand_q[p] < part_i[p].cap) ? demand_q[p] : part_i[p].cap;
+        end
+      end
+
+      // Guarantees of the partitions taking part, whatever they demand
+      if (state_q == StSetupClaim) begin
+        for (int p = 0; p < NP; p++) begin
+          pwr_t guar;
+          guar = part_i[p].guarantee;
+          if (hard_cap && (part_i[p].cap < guar)) begin
+            guar = part_i[p].cap;
+          end
+          guar_claim_q[p] <= part_on_q[p] ? guar : '0;
         end
       end
 
@@ -339,7 +403,7 @@ module kpc_alloc
     if (!rst_ni) begin
       leak_walk_q <= core_count_t'(NC);
       leak_sum_q  <= '0;
-    end else if (start) begin
+    end else if (boundary) begin
       leak_walk_q <= '0;
       leak_sum_q  <= '0;
     end else if (leak_walk_q < core_count_t'(NC)) begin
@@ -351,6 +415,9 @@ module kpc_alloc
       end
     end
   end
+
+  assign reserve_go = (state_q == StReserveWait) && claims_ready &&
+      (leak_walk_q == core_count_t'(NC));
 
   // Select the partition of this reservation step
   assign serial_leak = PwrW'(leak_sum_q[idx_t'(serial_step_q)]);
@@ -376,7 +443,7 @@ module kpc_alloc
       serial_valid_q <= 1'b0;
 
       // Reserve the power of unmapped cores first
-      if ((state_q == StReserveWait) && claims_ready && (leak_walk_q == core_count_t'(NC))) begin
+      if (reserve_go) begin
         serial_step_q <= '0;
         if (PwrW'(unmapped) > floor_remain_q) begin
           unmapped_res_q  <= floor_remain_q;
@@ -413,6 +480,62 @@ module kpc_alloc
 
       if (serial_valid_q) begin
         serial_remain_q <= serial_diff[PwrW] ? '0 : serial_diff[PwrW-1:0];
+      end
+    end
+  end
+
+  // Sum the guaranteed and total claims of the die, one partition per cycle from the
+  // reservation check, starting from the power of unmapped cores
+  assign die_guar_sum  = {1'b0, die_guar_q} + {1'b0, die_d2_guar_q};
+  assign die_total_sum = {1'b0, die_total_q} + {1'b0, die_d2_total_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      die_step_q     <= step_t'(NP);
+      die_d1_valid_q <= 1'b0;
+      die_d1_guar_q  <= '0;
+      die_d1_leak_q  <= '0;
+      die_d1_top_q   <= '0;
+      die_d2_valid_q <= 1'b0;
+      die_d2_guar_q  <= '0;
+      die_d2_total_q <= '0;
+      die_guar_q     <= '0;
+      die_total_q    <= '0;
+    end else begin
+      die_d1_valid_q <= 1'b0;
+      die_d2_valid_q <= die_d1_valid_q;
+
+      if (start) begin
+        die_step_q <= step_t'(NP);
+      end else if (reserve_go) begin
+        die_step_q  <= '0;
+        die_guar_q  <= PwrW'(unmapped);
+        die_total_q <= PwrW'(unmapped);
+      end else if (die_step_q < step_t'(NP)) begin
+        die_step_q <= die_step_q + step_t'(1);
+      end
+
+      // Read one partition, its floor claim in place of its demand when it takes no surplus
+      if (!start && !reserve_go && (die_step_q < step_t'(NP))) begin
+        die_d1_valid_q <= 1'b1;
+        die_d1_guar_q  <= guar_claim_q[idx_t'(die_step_q)];
+        die_d1_leak_q  <= PwrW'(leak_sum_q[idx_t'(die_step_q)]);
+        if (!strict && (part_i[idx_t'(die_step_q)].weight == '0)) begin
+          die_d1_top_q <= (demand_q[idx_t'(die_step_q)] < guar_claim_q[idx_t'(die_step_q)]) ?
+              demand_q[idx_t'(die_step_q)] : guar_claim_q[idx_t'(die_step_q)];
+        end else begin
+          die_d1_top_q <= hard_cap ? dmin_cap_q[idx_t'(die_step_q)] : demand_q[idx_t'(die_step_q)];
+        end
+      end
+
+      // Cover the leakage
+      die_d2_guar_q  <= (die_d1_leak_q > die_d1_guar_q) ? die_d1_leak_q : die_d1_guar_q;
+      die_d2_total_q <= (die_d1_leak_q > die_d1_top_q) ? die_d1_leak_q : die_d1_top_q;
+
+      // Add with saturation
+      if (die_d2_valid_q) begin
+        die_guar_q  <= die_guar_sum[PwrW] ? '1 : die_guar_sum[PwrW-1:0];
+        die_total_q <= die_total_sum[PwrW] ? '1 : die_total_sum[PwrW-1:0];
       end
     end
   end
@@ -472,11 +595,7 @@ module kpc_alloc
           StSetupClaim:   state_q <= StSetupWeight;
           StSetupWeight:  state_q <= StFloor;
           StFloor:        if (eng_done) state_q <= StReserveWait;
-          StReserveWait: begin
-            if (claims_ready && (leak_walk_q == core_count_t'(NC))) begin
-              state_q <= StReserve;
-            end
-          end
+          StReserveWait:  if (reserve_go) state_q <= StReserve;
           StReserve: begin
             if (serial_step_q == step_t'(NP) && !serial_valid_q) begin
               state_q <= StSurplusSetup;
@@ -508,7 +627,7 @@ module kpc_alloc
   ) u_claim (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (start),
+      .clear_i    (boundary),
       .avg_valid_i(avg_valid_i),
       .core_avg_i (core_avg_i),
       .headroom_i (glob_i.headroom),
@@ -561,34 +680,43 @@ module kpc_alloc
       .oversub_o(dom_oversub)
   );
 
-  // Publish every result in one cycle
+  // Publish every result in one cycle, a boundary allocation with done_o and a cut with
+  // cut_done_o
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q           <= 1'b0;
       done_q           <= 1'b0;
+      cut_done_q       <= 1'b0;
       part_budget_o    <= '0;
       core_budget_o    <= '0;
       socket_oversub_o <= 1'b0;
       dom_oversub_o    <= '0;
       map_error_o      <= 1'b0;
+      claim_guar_o     <= '0;
+      claim_total_o    <= '0;
     end else begin
-      done_q <= 1'b0;
+      done_q     <= 1'b0;
+      cut_done_q <= 1'b0;
       if (start) begin
         busy_q <= 1'b1;
       end else if ((state_q == StDomain) && dom_done) begin
         busy_q           <= 1'b0;
-        done_q           <= 1'b1;
+        done_q           <= !cut_run_q;
+        cut_done_q       <= cut_run_q;
         part_budget_o    <= budget_q;
         core_budget_o    <= dom_budget;
         socket_oversub_o <= oversub_q;
         dom_oversub_o    <= dom_oversub;
         map_error_o      <= map_error_q;
+        claim_guar_o     <= die_guar_q;
+        claim_total_o    <= die_total_q;
       end
     end
   end
 
   assign busy_o = busy_q;
   assign done_o = done_q;
+  assign cut_done_o = cut_done_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -651,23 +779,34 @@ module kpc_alloc
 
   a_socket_sum :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_q |-> part_sum <= (PwrW + IdxW + 1)'(limit_pub_q));
+      (done_q || cut_done_q) |-> part_sum <= (PwrW + IdxW + 1)'(limit_pub_q));
 
   a_part_core_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> &part_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q || cut_done_q) |-> &part_ok);
 
   a_dom_core_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> &dom_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q || cut_done_q) |-> &dom_ok);
 
   a_done_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       busy_q |-> run_cycles_q < cycle_count_t'(BoundCycles));
 
   a_done_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> !busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q || cut_done_q) |-> !busy_q);
+
+  a_one_publish :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_q && cut_done_q));
 
   a_no_strobe_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i.period |-> !busy_q);
+
+  a_no_cut_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_i |-> !busy_q);
+
+  a_die_claims_summed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == StDomain) && dom_done |->
+      (die_step_q == step_t'(NP)) && !die_d1_valid_q && !die_d2_valid_q);
 
   a_surplus_claim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

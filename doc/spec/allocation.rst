@@ -12,6 +12,16 @@ with a ``done_o`` pulse. The worst case is 1,024 cycles from the strobe to
 strobe, as the power estimator guarantees, against the 2,000 cycles allowed by
 the specification.
 
+On a die that shares the socket with a second die, the exchange unit gives
+the allocator a die limit, which bounds the socket limit like the platform
+power limit, and can ask for a cut. A cut is an extra allocation between two
+strobes on the claims of the last boundary allocation with a new limit. It
+lets the die give up budget within the period. After every allocation the
+allocator gives the exchange unit the die's guaranteed claim and total claim.
+With the die limit at all ones and no cut, which is how a standalone die is
+connected, the allocator behaves in every cycle as described here without
+them.
+
 Every phase hands out budget through a remaining-budget register that starts
 at the phase's budget and is reduced by each grant, and a grant is never
 larger than what remains. The sum of the partition budgets plus the power
@@ -55,6 +65,15 @@ Ports
      - in
      - ``pwr_t``
      - Platform power limit, sampled in the strobe cycle.
+   * - ``die_limit_i``
+     - in
+     - ``pwr_t``
+     - Die limit from the exchange unit, sampled in the strobe cycle and in
+       the cycle of ``cut_i``. All ones on a standalone die.
+   * - ``cut_i``
+     - in
+     - ``logic``
+     - One-cycle request for a cut (see Cuts). Only while ``busy_o`` is low.
    * - ``avg_valid_i``
      - in
      - ``logic``
@@ -80,11 +99,16 @@ Ports
    * - ``busy_o``
      - out
      - ``logic``
-     - High while an allocation runs.
+     - High while an allocation or a cut runs.
    * - ``done_o``
      - out
      - ``logic``
-     - One-cycle pulse when every output below takes its new value.
+     - One-cycle pulse when every output below takes the new value of a
+       boundary allocation.
+   * - ``cut_done_o``
+     - out
+     - ``logic``
+     - One-cycle pulse when every output below takes the new value of a cut.
    * - ``part_budget_o[p]``
      - out
      - ``pwr_t``
@@ -107,6 +131,14 @@ Ports
      - ``logic``
      - A core is mapped to a partition that is not in use. Level, reset
        value 0.
+   * - ``claim_guar_o``
+     - out
+     - ``pwr_t``
+     - Guaranteed claim of the die (see Die claims). Reset value 0.
+   * - ``claim_total_o``
+     - out
+     - ``pwr_t``
+     - Total claim of the die (see Die claims). Reset value 0.
 
 Inputs of one allocation
 ------------------------
@@ -120,7 +152,7 @@ cycle S. The allocator reads its inputs as follows.
 
    * - Input
      - Read
-   * - ``plat_pwr_limit_i``
+   * - ``plat_pwr_limit_i``, ``die_limit_i``
      - In cycle S.
    * - ``glob_i.socket_limit``, ``policy``, ``parts_in_use``, ``part_i``,
        ``core_map_i``
@@ -134,7 +166,8 @@ cycle S. The allocator reads its inputs as follows.
    * - ``core_leak_i[c]``
      - In cycle S+1+c.
 
-The socket limit is L = min(``socket_limit``, ``plat_pwr_limit_i``).
+The socket limit is L = min(``socket_limit``, ``plat_pwr_limit_i``,
+``die_limit_i``).
 
 Partition p is in use when p < ``parts_in_use``. A core belongs to partition p
 when ``core_map_i[c]`` = p and p is in use. A build with fewer than eight
@@ -393,6 +426,53 @@ Budget removed by a cap is not offered to any other core in that period. The
 final grants also pass through a remaining-budget register per domain that
 starts at the bound of its case (C, max(C, Q) or G).
 
+Die claims
+----------
+
+The exchange unit splits the socket between two dies from two figures of
+each die, which the allocator computes in every allocation. Both depend only
+on the registers, the leakage and the averages, never on L, so a die's claims
+do not shrink with the limit it was given.
+
+A partition takes part when it is in use and at least one core belongs to it.
+A partition in use with no core cannot draw power, and its guarantee counts
+again once a core is mapped to it. For a partition p that takes part, let
+g'_p be its guarantee, or min(g_p, k_p) in hard-cap mode, since a hard cap
+bounds the floor allocation too. Let a_u be the sum of ``core_avg_i[c]`` over
+the cores that belong to no partition, as for R_u.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Output
+     - Value
+   * - ``claim_guar_o``
+     - a_u plus the sum over the partitions that take part of max(g'_p,
+       l_p)
+   * - ``claim_total_o``
+     - a_u plus the sum over the partitions that take part of max(t_p,
+       l_p)
+
+The guaranteed claim counts the full guarantee whatever the partition
+demands, plus the reservation that the allocator makes first when the
+partition demands its guarantee, g'_p + max(0, l_p - g'_p). An idle
+partition's leakage is therefore not counted on top of its own guarantee,
+because the partition never needs both at once.
+
+In the total claim t_p is the partition's top claim, d_p or, in hard-cap
+mode, min(d_p, k_p). In fair-share and hard-cap mode a partition of weight 0
+takes no surplus, and t_p is its floor claim c_p instead. The total claim is
+thus the sum of the floor claims, the reservation claims (a_u and max(0, l_p
+- c_p)) and the surplus claims with every floor claim met. It is exactly what
+the allocator hands out when L is not below it, and then the partition
+budgets plus R_u add up to ``claim_total_o``. The total claim can be below
+the guaranteed claim when partitions demand less than their guarantees.
+
+Each sum saturates at the largest 24-bit value, 0xFFFFFF. The allocator adds
+one partition per cycle beside the reservation phase, from the same
+registers, and publishes both claims with the budgets.
+
 Status
 ------
 
@@ -403,25 +483,28 @@ Status
    * - Output
      - Meaning and update
    * - ``socket_oversub_o``
-     - Sum of the floor claims > L in the last allocation. Changes with
-       ``done_o``.
+     - Sum of the floor claims > L in the last allocation or cut. Changes
+       with ``done_o`` and ``cut_done_o``.
    * - ``dom_oversub_o[d]``
      - Sum of the guaranteed parts of domain d > max(C, S) in the last
-       allocation. Changes with ``done_o``.
+       allocation or cut. Changes with ``done_o`` and ``cut_done_o``.
    * - ``map_error_o``
      - A core is mapped to a partition >= ``parts_in_use`` or >=
-       ``Cfg.NumParts`` in the last allocation. Changes with ``done_o``. Such
-       a core gets budget 0 and adds nothing to any partition.
+       ``Cfg.NumParts`` in the last allocation. Changes with ``done_o``, and
+       a cut publishes the same value again. Such a core gets budget 0 and
+       adds nothing to any partition.
 
-All three hold their value until the next ``done_o``. They are 0 after reset.
+All three hold their value until the next ``done_o`` or ``cut_done_o``. They
+are 0 after reset.
 
 Timing
 ------
 
 ``busy_o`` is high from cycle S+1 to the cycle before ``done_o``. In the cycle
 in which ``done_o`` is high, ``busy_o`` is low and every output shows the new
-values. When ``glob_i.cap_en`` is 0 in cycle S, nothing starts and every
-output keeps its value.
+values, the die claims included. They stay valid until the next ``done_o`` or
+``cut_done_o``. When ``glob_i.cap_en`` is 0 in cycle S, nothing starts and
+every output keeps its value.
 
 The schedule below is the worst case at 8 partitions and 32 cores, with the
 averages arriving by cycle S+310.
@@ -497,6 +580,64 @@ With the averages in cycle A, the claims are complete in cycle A+34, so a
 pulse later than S+310 delays the reservation phase and ``done_o`` comes in
 cycle A+714, within the specification's 2,000 cycles for any A up to S+1,286.
 
+Cuts
+----
+
+A cut lets the exchange unit lower the die's limit within a period. The
+exchange unit lowers ``die_limit_i`` and raises ``cut_i`` for one cycle, call
+it cycle C. The allocator then runs every phase again, floor, reservations,
+surplus, core phase and domain caps, on the claims of the last boundary
+allocation and a new L. It publishes every budget, the status outputs and the
+die claims together with a one-cycle ``cut_done_o``. ``done_o`` does not
+pulse for a cut, so the PI loops, which update only after ``done_o``, run
+once per period after the boundary allocation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Input
+     - In a cut
+   * - ``plat_pwr_limit_i``, ``die_limit_i``
+     - Read in cycle C.
+   * - ``glob_i.socket_limit``, ``policy``, ``parts_in_use``, ``part_i``,
+       ``core_map_i``
+     - The active copies, which are those of the last boundary allocation,
+       since they change only at a strobe. The effective demands and the core
+       membership are kept from that allocation.
+   * - ``dom_cap_i``, ``dom_sust_pwr_i``
+     - Not read. The cut uses the caps of the last boundary allocation.
+   * - Core claims, the sum a_u and the leakage sums l_p
+     - Kept from the last boundary allocation. ``avg_valid_i``,
+       ``core_avg_i``, ``core_leak_i`` and ``glob_i.headroom`` are not read.
+
+The new L is min(``socket_limit``, ``plat_pwr_limit_i``, ``die_limit_i``)
+with the last two from cycle C. A cut therefore publishes what the last
+boundary allocation would have published with that L, and the same die
+claims. L may be higher or lower than before.
+
+A cut starts only when all of the following hold in cycle C. Otherwise
+``cut_i`` is ignored, nothing runs, ``busy_o`` stays low and no
+``cut_done_o`` follows.
+
+* ``glob_i.cap_en`` is 1.
+* ``tick_i.period`` is 0.
+* ``busy_o`` is 0. An assertion flags ``cut_i`` while busy.
+* A boundary allocation has published since reset, and no period strobe has
+  come since it started. A strobe with capping disabled loads new active
+  copies without an allocation, so the claims of the last allocation no
+  longer match them. The last published budgets then stand until the next
+  boundary allocation, which takes the new limit.
+
+A cut in the cycle of ``done_o`` is accepted. ``busy_o`` is high from cycle
+C+1 to the cycle before ``cut_done_o``. A cut runs the schedule of a boundary
+allocation whose averages come early, because its claims and leakage sums are
+ready at once. ``cut_done_o`` therefore comes at most 1,024 cycles after
+cycle C at the full size, and at most 694 cycles after it in strict-priority
+mode. The exchange unit raises ``cut_i`` only when at least 2,048 cycles
+remain before the next strobe, so a cut ends at least 1,024 cycles before
+that strobe and no strobe meets a busy allocator.
+
 Collisions and special cases
 ----------------------------
 
@@ -523,14 +664,32 @@ Collisions and special cases
      - Ignored.
    * - ``glob_i.cap_en`` cleared during an allocation
      - The allocation completes and publishes. The next strobe starts none.
+   * - ``glob_i.cap_en`` cleared during a cut
+     - The cut completes and publishes with ``cut_done_o``. A later cut is
+       ignored while capping stays disabled.
    * - ``glob_i.cap_en`` set between strobes
      - The first allocation starts at the next strobe.
    * - Period strobe while busy (the timebase minimum prevents it)
      - The running allocation is abandoned without ``done_o`` and a new one
        starts. An assertion flags it.
-   * - ``plat_pwr_limit_i``, ``dom_cap_i`` or ``dom_sust_pwr_i`` change
-       during an allocation
-     - No effect until the next allocation.
+   * - Period strobe while a cut runs (the exchange unit's guard of 2,048
+       cycles prevents it)
+     - The cut is abandoned without ``cut_done_o`` and a boundary allocation
+       starts. The same assertion flags it.
+   * - ``cut_i`` in the cycle of a period strobe (the guard prevents it too)
+     - The cut is ignored and the boundary allocation starts. It samples
+       ``die_limit_i`` in that cycle, so it takes the new limit.
+   * - ``cut_i`` while busy
+     - Ignored. An assertion flags it.
+   * - ``cut_i`` with capping disabled, or before any boundary allocation
+       has published
+     - Ignored (see Cuts).
+   * - ``die_limit_i`` changes between strobes without ``cut_i``
+     - No effect until the next allocation or cut.
+   * - ``plat_pwr_limit_i``, ``die_limit_i``, ``dom_cap_i`` or
+       ``dom_sust_pwr_i`` change during an allocation or a cut
+     - No effect until the next allocation. The first two also take effect
+       at the next cut.
    * - Partition not in use, or with no core
      - Budget 0, and every core mapped to it gets budget 0. The average
        power of such a core is reserved in R_u.
@@ -546,6 +705,7 @@ Collisions and special cases
      - Every partition receives exactly its guarantee, and no surplus
        remains.
 
-A reset abandons a running allocation. ``busy_o`` and ``done_o`` are 0 from
-the reset on, and the budgets and status outputs are 0 until the first
-``done_o``.
+A reset abandons a running allocation or cut. ``busy_o``, ``done_o`` and
+``cut_done_o`` are 0 from the reset on, and the budgets, status outputs and
+die claims are 0 until the first ``done_o``. A cut before that is ignored,
+because nothing has been published to cut.

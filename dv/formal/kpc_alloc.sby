@@ -15,7 +15,7 @@ surplus: depth 1
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 30
+cover: depth 50
 
 [engines]
 phases: smtbmc --stbv yices

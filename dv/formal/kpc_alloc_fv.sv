@@ -55,7 +55,9 @@ module kpc_alloc_fv
     input pwr_core_t  [NumCore-1:0] core_avg_i,
     input pwr_t                     dom_cap_i,
     input pwr_t                     dom_sust_pwr_i,
-    input pwr_core_t  [NumCore-1:0] core_leak_i
+    input pwr_core_t  [NumCore-1:0] core_leak_i,
+    input pwr_t                     die_limit_i,
+    input logic                     cut_i
 );
 
   localparam kpc_cfg_t Cfg = domain_cfg(NumCore, NumPart);
@@ -66,6 +68,7 @@ module kpc_alloc_fv
   glob_regs_t               glob;
   logic                     busy;
   logic                     done;
+  logic                     cut_done;
   pwr_t       [NumPart-1:0] part_budget;
   pwr_core_t  [NumCore-1:0] core_budget;
   logic                     socket_oversub;
@@ -99,18 +102,31 @@ module kpc_alloc_fv
       .dom_cap_i       (dom_cap_i),
       .dom_sust_pwr_i  (dom_sust_pwr_i),
       .core_leak_i     (core_leak_i),
+      .die_limit_i     (die_limit_i),
+      .cut_i           (cut_i),
       .busy_o          (busy),
       .done_o          (done),
+      .cut_done_o      (cut_done),
       .part_budget_o   (part_budget),
       .core_budget_o   (core_budget),
       .socket_oversub_o(socket_oversub),
       .dom_oversub_o   (dom_oversub),
-      .map_error_o     (map_error)
+      .map_error_o     (map_error),
+      .claim_guar_o    (),
+      .claim_total_o   ()
   );
+
+  // Accept a cut while capping is enabled once a boundary allocation has published and no
+  // strobe has come since
+  logic ready_q;
+  logic cut_go;
+
+  assign cut_go = cut_i && cap_en_i && (ready_q || done) && !busy && !period_i;
 
   // Track the previous cycle
   logic                     first_q = 1'b1;
   logic                     start_q;
+  logic                     cut_q;
   logic                     period_q;
   policy_e                  policy_q;
   logic       [        3:0] parts_in_use_q;
@@ -121,8 +137,13 @@ module kpc_alloc_fv
   pwr_core_t  [NumCore-1:0] core_avg_q;
 
   always_ff @(posedge clk_i) begin
-    first_q        <= 1'b0;
-    start_q        <= period_i && cap_en_i && rst_ni;
+    first_q <= 1'b0;
+    start_q <= ((period_i && cap_en_i) || cut_go) && rst_ni;
+    if (!rst_ni) begin
+      cut_q <= 1'b0;
+    end else if ((period_i && cap_en_i) || cut_go) begin
+      cut_q <= cut_go;
+    end
     period_q       <= period_i;
     policy_q       <= policy_i;
     parts_in_use_q <= parts_in_use_i;
@@ -142,17 +163,25 @@ module kpc_alloc_fv
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ran_q  <= 1'b0;
-      plat_q <= '0;
+      ran_q   <= 1'b0;
+      plat_q  <= '0;
+      ready_q <= 1'b0;
     end else begin
-      if (period_i && cap_en_i) begin
-        plat_q <= plat_pwr_limit_i;
+      if ((period_i && cap_en_i) || cut_go) begin
+        plat_q <= (die_limit_i < plat_pwr_limit_i) ? die_limit_i : plat_pwr_limit_i;
+      end
+      if (period_i) begin
+        ready_q <= 1'b0;
+      end else if (done) begin
+        ready_q <= 1'b1;
       end
       if (start_q) begin
         ran_q   <= 1'b1;
         limit_q <= (socket_limit_i < plat_q) ? socket_limit_i : plat_q;
-        cap_q   <= dom_cap_i;
-        sust_q  <= dom_sust_pwr_i;
+      end
+      if (start_q && !cut_q) begin
+        cap_q  <= dom_cap_i;
+        sust_q <= dom_sust_pwr_i;
       end
     end
   end
@@ -165,6 +194,7 @@ module kpc_alloc_fv
     end
     if (busy) begin
       assume (!period_i);
+      assume (!cut_i);
     end
     // Active copies load only on the edge after a period strobe
     if (!first_q && !period_q) begin
@@ -244,10 +274,13 @@ module kpc_alloc_fv
     end
   end
 
-  // Check conservation and the guarantees at every publication
+  // Check conservation and the guarantees at every publication, of a boundary allocation or
+  // of a cut
   always_comb begin
-    if (rst_ni && done) begin
+    if (rst_ni && (done || cut_done)) begin
       `KPC_FV_HEAD_CHECK(a_done_after_start, ran_q);
+      `KPC_FV_HEAD_CHECK(a_one_publish, !(done && cut_done));
+      `KPC_FV_HEAD_CHECK(a_publish_kind, cut_done == cut_q);
       `KPC_FV_LAST_CHECK(a_socket_sum, socket_sum <= SumW'(limit_q));
       `KPC_FV_HEAD_CHECK(a_dom_sum, dom_sum <= dom_bound);
       `KPC_FV_HEAD_CHECK(a_unmapped_zero, !stray);
@@ -259,10 +292,10 @@ module kpc_alloc_fv
 
   for (genvar p = 0; p < NumPart; p++) begin : g_part
     always_comb begin
-      if (rst_ni && done) begin
+      if (rst_ni && (done || cut_done)) begin
         `KPC_FV_HEAD_CHECK(a_part_sum, part_sum[p] <= SumW'(part_budget[p]));
       end
-      if (rst_ni && done && claims_fit) begin
+      if (rst_ni && (done || cut_done) && claims_fit) begin
         `KPC_FV_LAST_CHECK(a_guarantee, part_budget[p] >= claim[p]);
       end
     end
@@ -274,6 +307,7 @@ module kpc_alloc_fv
       c_done : cover (done && part_budget != '0 && claims_fit && claim_sum != '0);
       c_reserved : cover (done && u_dut.unmapped_res_q != '0 && part_budget != '0);
       c_dom_capped : cover (done && dom_oversub[0] && core_budget != '0);
+      c_cut : cover (cut_done && part_budget != '0 && u_dut.limit_q < socket_limit_i);
     end
   end
 
@@ -502,7 +536,7 @@ module kpc_alloc_fv
   logic [   SumW-1:0] reserve_sum;
 
   assign phase = 4'(u_dut.state_q);
-  assign published = (phase == StIdle) && done;
+  assign published = (phase == StIdle) && (done || cut_done);
   assign serial_phase = (phase == StReserve) || (phase == StStrict);
   assign serial_phase_end = (phase == StSurplusSetup) || (phase == StStrict) ||
       (phase == StSurplus && u_dut.eng_start_q);
@@ -538,8 +572,16 @@ module kpc_alloc_fv
       `KPC_FV_HEAD_CHECK(i_busy, busy == (phase != StIdle));
       `KPC_FV_HEAD_CHECK(i_phase_range, phase <= StDomain);
       `KPC_FV_HEAD_CHECK(i_shift, u_dut.eng_shift_q <= shift_t'(24));
-      if (done) begin
+      if (done || cut_done) begin
         `KPC_FV_HEAD_CHECK(i_done_idle, phase == StIdle && ran_q);
+      end
+      `KPC_FV_HEAD_CHECK(i_cut_run, u_dut.cut_run_q == cut_q);
+      `KPC_FV_HEAD_CHECK(i_cut_ready, u_dut.cut_ready_q == (ready_q || done));
+      if (ready_q || cut_q) begin
+        `KPC_FV_HEAD_CHECK(i_cut_ran, ran_q);
+      end
+      if (u_dut.cut_ready_q || (phase == StSetupLimit && cut_q)) begin
+        `KPC_FV_HEAD_CHECK(i_cut_member, &member_ok);
       end
       if (search_run_q) begin
         `KPC_FV_HEAD_CHECK(i_search_phase, phase == StFloor || phase == StSurplus);
@@ -573,7 +615,7 @@ module kpc_alloc_fv
         `KPC_FV_HEAD_CHECK(i_member, &member_ok);
       end
       `KPC_FV_HEAD_CHECK(i_start, start_q == (phase == StSetupLimit));
-      `KPC_FV_HEAD_CHECK(i_plat, plat_q == u_dut.plat_limit_q);
+      `KPC_FV_HEAD_CHECK(i_plat, plat_q == u_dut.ext_limit_q);
       if (ran_q) begin
         `KPC_FV_HEAD_CHECK(i_limit,
                            limit_q == u_dut.limit_q && cap_q == u_dut.dom_cap_q[0] &&
@@ -592,7 +634,8 @@ module kpc_alloc_fv
   for (genvar p = 0; p < NumPart; p++) begin : g_claim
     always_comb begin
       if (rst_ni && !first_q) begin
-        if (phase >= StSetupClaim || published) begin
+        if (phase >= StSetupClaim || published || u_dut.cut_ready_q ||
+            (phase == StSetupLimit && cut_q)) begin
           `KPC_FV_HEAD_CHECK(i_demand, u_dut.demand_q[p] == demand[p]);
         end
         if (phase == StSetupWeight || phase == StFloor || phase == StReserveWait) begin

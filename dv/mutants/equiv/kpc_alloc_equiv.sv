@@ -66,13 +66,18 @@ module kpc_alloc_equiv
       .dom_cap_i       (dom_cap_i),
       .dom_sust_pwr_i  (dom_sust_pwr_i),
       .core_leak_i     (core_leak_i),
+      .die_limit_i     ('1),
+      .cut_i           (1'b0),
       .busy_o          (busy_o),
       .done_o          (done_o),
+      .cut_done_o      (),
       .part_budget_o   (part_budget_o),
       .core_budget_o   (core_budget_o),
       .socket_oversub_o(socket_oversub_o),
       .dom_oversub_o   (dom_oversub_o),
-      .map_error_o     (map_error_o)
+      .map_error_o     (map_error_o),
+      .claim_guar_o    (),
+      .claim_total_o   ()
   );
 
   logic first_q = 1'b1;

@@ -50,6 +50,7 @@ package alloc_tb_pkg;
     int policy;
     int socket_limit;
     int plat_limit;
+    int die_limit;
     int demand[NP];
     int weight[NP];
     int guarantee[NP];
@@ -74,6 +75,7 @@ package alloc_tb_pkg;
       policy = 0;
       socket_limit = PwrMax;
       plat_limit = PwrMax;
+      die_limit = PwrMax;
       headroom = 0;
       avg_delay = 10;
       stale_avg = 0;
@@ -156,8 +158,8 @@ package alloc_tb_pkg;
     // Print the case so that a failure can be reproduced by hand
     function void describe();
       $display(
-          "  case %s: policy %0d parts %0d socket_limit %0d plat_limit %0d headroom %0d avg_delay %0d",
-          name, policy, parts_in_use, socket_limit, plat_limit, headroom, avg_delay);
+          "  case %s: policy %0d parts %0d socket_limit %0d plat_limit %0d die_limit %0d headroom %0d avg_delay %0d",
+          name, policy, parts_in_use, socket_limit, plat_limit, die_limit, headroom, avg_delay);
       $display("  stale_avg %0b drop_cap_en %0b at %0d, disturb %0b at %0d", stale_avg,
                drop_cap_en, drop_cycle, disturb, disturb_cycle);
       for (int p = 0; p < NP; p++) begin
@@ -308,6 +310,8 @@ package alloc_tb_pkg;
     int claim[NC];
     int core_budget[NC];
     bit dom_oversub[ND];
+    int claim_guar;
+    int claim_total;
   endclass
 
   // Exact water-filling per control period, from the allocation specification
@@ -377,6 +381,46 @@ package alloc_tb_pkg;
       return level;
     endfunction
 
+    // Guaranteed and total claims of the die, each a sum saturated to 24 bits. A partition
+    // taking part claims the larger of its leakage and its guarantee (at most its cap in
+    // hard-cap mode) whatever it demands, and in total the larger of its leakage and what it
+    // would receive from an unlimited L. Cores outside every partition in use add their
+    // averages to both.
+    static function void die_claims(alloc_case cs, alloc_expect e);
+      longint guar_sum;
+      longint total_sum;
+      guar_sum  = 0;
+      total_sum = 0;
+      for (int c = 0; c < NC; c++) begin
+        if (!e.member[c]) begin
+          guar_sum += cs.core_avg[c];
+          total_sum += cs.core_avg[c];
+        end
+      end
+      for (int p = 0; p < NP; p++) begin
+        longint leak;
+        longint guar;
+        longint top;
+        if (!(p < cs.parts_in_use && e.count[p] > 0)) continue;
+        leak = 0;
+        for (int c = 0; c < NC; c++) begin
+          if (e.member[c] && cs.core_map[c] == p) leak += cs.core_leak[c];
+        end
+        guar = cs.guarantee[p];
+        if (cs.policy == 2 && cs.cap[p] < guar) guar = cs.cap[p];
+        if (cs.policy != 1 && cs.weight[p] == 0) begin
+          top = e.floor_claim[p];
+        end else begin
+          top = cs.demand[p];
+          if (cs.policy == 2 && cs.cap[p] < top) top = cs.cap[p];
+        end
+        guar_sum += (leak > guar) ? leak : guar;
+        total_sum += (leak > top) ? leak : top;
+      end
+      e.claim_guar  = (guar_sum > PwrMax) ? PwrMax : int'(guar_sum);
+      e.claim_total = (total_sum > PwrMax) ? PwrMax : int'(total_sum);
+    endfunction
+
     // Partition phases
     static function alloc_expect partitions(alloc_case cs);
       alloc_expect e;
@@ -389,6 +433,7 @@ package alloc_tb_pkg;
       real t;
       e = new();
       e.limit = (cs.socket_limit < cs.plat_limit) ? cs.socket_limit : cs.plat_limit;
+      if (cs.die_limit < e.limit) e.limit = cs.die_limit;
       e.map_error = 0;
       foreach (has_core[p]) begin
         has_core[p] = 0;
@@ -442,6 +487,8 @@ package alloc_tb_pkg;
         e.reserve_exact[p] = (leak < budget) ? leak : budget;
         budget -= e.reserve_exact[p];
       end
+
+      die_claims(cs, e);
 
       xr = new[NP];
       wr = new[NP];
@@ -586,6 +633,8 @@ package alloc_tb_pkg;
     bit socket_oversub;
     bit dom_oversub[ND];
     bit map_error;
+    int claim_guar;
+    int claim_total;
     int cycles;
   endclass
 
@@ -607,6 +656,9 @@ package alloc_tb_pkg;
     int seen_weight_zero;
     int seen_saturated;
     int seen_leak_reserve;
+    int seen_claims_fit;
+    int seen_claim_saturated;
+    int cut_cases;
 
     function new();
       checks = 0;
@@ -625,6 +677,9 @@ package alloc_tb_pkg;
       seen_weight_zero = 0;
       seen_saturated = 0;
       seen_leak_reserve = 0;
+      seen_claims_fit = 0;
+      seen_claim_saturated = 0;
+      cut_cases = 0;
     endfunction
 
     // Fail the run when a case class that the checks rely on never occurred
@@ -640,6 +695,7 @@ package alloc_tb_pkg;
       check(seen_weight_zero > 0, "no case with a demanding partition of weight 0");
       check(seen_saturated > 0, "no case with a saturated core budget");
       check(seen_leak_reserve > 0, "no case with leakage reserved above a floor allocation");
+      check(seen_claims_fit > 0, "no case with the total claim within L");
       $display(
           "alloc: coverage policies %0d/%0d/%0d, socket oversub %0d, domain oversub %0d, surplus clip %0d",
           seen_policy[0], seen_policy[1], seen_policy[2], seen_socket_oversub, seen_dom_oversub,
@@ -649,6 +705,8 @@ package alloc_tb_pkg;
       $display("alloc: coverage guarantees above the cap within the sustained limit %0d",
                seen_guar_over_cap);
       $display("alloc: coverage leakage reservations %0d", seen_leak_reserve);
+      $display("alloc: coverage total claim within L %0d, saturated claim %0d", seen_claims_fit,
+               seen_claim_saturated);
     endfunction
 
     function void check(bit ok, string what);
@@ -679,9 +737,10 @@ package alloc_tb_pkg;
         real err;
         err = real'(r.part_budget[p]) - e.budget_exact[p];
         if (err < 0.0) err = -err;
-        if (e.limit > 0 && err / real'(e.limit) > worst_err_frac)
+        if (e.limit > 4096 && err / real'(e.limit) > worst_err_frac)
           worst_err_frac = err / real'(e.limit);
-        check(err <= 0.01 * real'(e.limit), $sformatf(
+        // The specification claims 1% of L only above 4 W, and the stated bound everywhere
+        check(e.limit <= 4096 || err <= 0.01 * real'(e.limit), $sformatf(
               "%s: partition %0d budget %0d, exact %0.1f, off by more than 1%% of L=%0d",
               cs.name,
               p,
@@ -719,6 +778,26 @@ package alloc_tb_pkg;
             "%s: socket_oversub %0b, expected %0b", cs.name, r.socket_oversub, e.socket_oversub));
       check(r.map_error == e.map_error, $sformatf(
             "%s: map_error %0b, expected %0b", cs.name, r.map_error, e.map_error));
+
+      // Die claims, and the whole total claim granted when it fits in L
+      check(r.claim_guar == e.claim_guar, $sformatf(
+            "%s: claim_guar %0d, expected %0d", cs.name, r.claim_guar, e.claim_guar));
+      check(r.claim_total == e.claim_total, $sformatf(
+            "%s: claim_total %0d, expected %0d", cs.name, r.claim_total, e.claim_total));
+      if (e.claim_total < PwrMax && e.claim_total <= e.limit) begin
+        longint unmapped;
+        unmapped = 0;
+        for (int c = 0; c < NC; c++) if (!e.member[c]) unmapped += cs.core_avg[c];
+        seen_claims_fit++;
+        check(part_sum + unmapped == e.claim_total, $sformatf(
+              "%s: budgets and unmapped power sum to %0d, the total claim %0d fits L=%0d",
+              cs.name,
+              part_sum + unmapped,
+              e.claim_total,
+              e.limit
+              ));
+      end
+      if (e.claim_guar == PwrMax || e.claim_total == PwrMax) seen_claim_saturated++;
       check(r.cycles <= BoundCycles, $sformatf(
             "%s: done %0d cycles after the strobe", cs.name, r.cycles));
       if (cs.avg_delay <= 64) begin

@@ -21,13 +21,18 @@ module tb_alloc;
   pwr_t       [ND-1:0] dom_cap;
   pwr_t       [ND-1:0] dom_sust;
   pwr_core_t  [NC-1:0] core_leak;
+  pwr_t                die_limit;
+  logic                cut;
   logic                busy;
   logic                done;
+  logic                cut_done;
   pwr_t       [NP-1:0] part_budget;
   pwr_core_t  [NC-1:0] core_budget;
   logic                socket_oversub;
   logic       [ND-1:0] dom_oversub;
   logic                map_error;
+  pwr_t                claim_guar;
+  pwr_t                claim_total;
 
   kpc_alloc #(
       .Cfg(TbCfg)
@@ -44,13 +49,18 @@ module tb_alloc;
       .dom_cap_i       (dom_cap),
       .dom_sust_pwr_i  (dom_sust),
       .core_leak_i     (core_leak),
+      .die_limit_i     (die_limit),
+      .cut_i           (cut),
       .busy_o          (busy),
       .done_o          (done),
+      .cut_done_o      (cut_done),
       .part_budget_o   (part_budget),
       .core_budget_o   (core_budget),
       .socket_oversub_o(socket_oversub),
       .dom_oversub_o   (dom_oversub),
-      .map_error_o     (map_error)
+      .map_error_o     (map_error),
+      .claim_guar_o    (claim_guar),
+      .claim_total_o   (claim_total)
   );
 
   initial clk = 1'b0;
@@ -67,6 +77,7 @@ module tb_alloc;
     dom_cap    = cs.dom_cap_pins();
     dom_sust   = cs.dom_sust_pins();
     plat_limit = pwr_t'(cs.plat_limit);
+    die_limit  = pwr_t'(cs.die_limit);
   endfunction
 
   // Fill the average inputs with values the allocator must not use
@@ -86,11 +97,14 @@ module tb_alloc;
     for (int d = 0; d < ND; d++) r.dom_oversub[d] = dom_oversub[d];
     r.socket_oversub = socket_oversub;
     r.map_error = map_error;
+    r.claim_guar = int'(claim_guar);
+    r.claim_total = int'(claim_total);
     return r;
   endfunction
 
   // Run one allocation from its strobe to its done pulse and check the handshake
-  task automatic run_case(alloc_case cs, output alloc_result r, input bit at_once = 1'b0);
+  task automatic run_case(alloc_case cs, output alloc_result r, input bit at_once = 1'b0,
+                          input bit cut_at_strobe = 1'b0);
     int cycle;
     bit seen_done;
     if (!at_once) @(negedge clk);
@@ -105,12 +119,14 @@ module tb_alloc;
 
     // Strobe, with the averages in the same cycle when the delay is 0
     tick.period = 1'b1;
+    cut = cut_at_strobe;
     if (cs.avg_delay == 0) begin
       avg_valid = 1'b1;
       load_averages(cs);
     end
     @(negedge clk);
     tick.period = 1'b0;
+    cut = 1'b0;
     avg_valid = 1'b0;
 
     cycle = 1;
@@ -136,6 +152,7 @@ module tb_alloc;
         end
       end
       // Sample after the edge of this cycle
+      sb.check(!cut_done, $sformatf("%s: cut_done_o in a boundary allocation", cs.name));
       if (done) begin
         seen_done = 1'b1;
         sb.check(!busy, $sformatf("%s: busy_o high together with done_o", cs.name));
@@ -161,7 +178,8 @@ module tb_alloc;
       @(negedge clk);
     end
     sb.check(
-        int'(part_budget[0]) == r.part_budget[0] && int'(core_budget[NC-1]) == r.core_budget[NC-1],
+        int'(part_budget[0]) == r.part_budget[0] && int'(core_budget[NC-1]) == r.core_budget[NC-1] &&
+            int'(claim_guar) == r.claim_guar && int'(claim_total) == r.claim_total,
         $sformatf("%s: outputs changed after done_o", cs.name));
     glob.cap_en = 1'b1;
   endtask
@@ -547,7 +565,7 @@ module tb_alloc;
     sb.check(!busy && !done, $sformatf("%s: busy_o or done_o during reset", cs.name));
     sb.check(
         part_budget == '0 && core_budget == '0 && !socket_oversub && dom_oversub == '0 &&
-             !map_error,
+             !map_error && claim_guar == '0 && claim_total == '0 && !cut_done,
         $sformatf("%s: outputs not cleared by reset", cs.name));
     cs.name = $sformatf("after_reset_%0d", n);
     cs.avg_delay = 0;
@@ -555,6 +573,253 @@ module tb_alloc;
     rst_ni = 1'b1;
     run_case(cs, r, 1'b1);
     sb.compare(cs, r, 1'b0);
+  endtask
+
+  // Change the inputs that a cut must not read: caps, leakage, headroom and the averages
+  function automatic void disturb_unread();
+    for (int d = 0; d < ND; d++) begin
+      dom_cap[d]  = pwr_t'($urandom_range(0, 100));
+      dom_sust[d] = pwr_t'($urandom_range(0, 100));
+    end
+    for (int c = 0; c < NC; c++) core_leak[c] = pwr_core_t'($urandom);
+    glob.headroom = 8'($urandom);
+    scramble_averages();
+  endfunction
+
+  // Wait for the publish of a cut started in the cycle before, and check the handshake
+  task automatic wait_cut(string name, output alloc_result r, input int drop_cycle = 0);
+    int cycle;
+    bit seen;
+    cycle = 1;
+    seen = 1'b0;
+    r = null;
+    while (!seen && cycle <= TimeoutCycles) begin
+      // Offer averages that the cut must ignore
+      avg_valid = (cycle == 5);
+      if (drop_cycle > 0 && cycle == drop_cycle) glob.cap_en = 1'b0;
+      sb.check(!done, $sformatf("%s: done_o in a cut", name));
+      if (cut_done) begin
+        seen = 1'b1;
+        sb.check(!busy, $sformatf("%s: busy_o high together with cut_done_o", name));
+        r = capture();
+        r.cycles = cycle;
+      end else begin
+        sb.check(busy, $sformatf("%s: busy_o low %0d cycles after the cut", name, cycle));
+      end
+      @(negedge clk);
+      cycle++;
+    end
+    avg_valid = 1'b0;
+    sb.check(seen, $sformatf("%s: no cut_done_o within %0d cycles", name, TimeoutCycles));
+    if (r == null) begin
+      r = capture();
+      r.cycles = TimeoutCycles + 1;
+    end
+    repeat (20) begin
+      sb.check(!done && !cut_done && !busy, $sformatf(
+               "%s: extra publish or busy_o after the cut", name));
+      @(negedge clk);
+    end
+    sb.check(int'(part_budget[0]) == r.part_budget[0] && int'(claim_total) == r.claim_total,
+             $sformatf("%s: outputs changed after cut_done_o", name));
+    glob.cap_en = 1'b1;
+  endtask
+
+  // Cut on the claims of the last boundary allocation of cs with new platform and die limits,
+  // and check it against the model of cs with only the limit changed
+  task automatic run_cut(alloc_case cs, int plat, int die, string name, output alloc_result r,
+                         input int drop_cycle = 0);
+    alloc_case cut_cs;
+    cut_cs = new cs;
+    cut_cs.name = name;
+    cut_cs.plat_limit = plat;
+    cut_cs.die_limit = die;
+    cut_cs.avg_delay = 10;
+    @(negedge clk);
+    disturb_unread();
+    plat_limit = pwr_t'(plat);
+    die_limit = pwr_t'(die);
+    cut = 1'b1;
+    @(negedge clk);
+    cut = 1'b0;
+    disturb_unread();
+    wait_cut(name, r, drop_cycle);
+    sb.compare(cut_cs, r, 1'b0);
+    sb.cut_cases++;
+  endtask
+
+  // Draw a lower limit now and then a higher one
+  function automatic int cut_limit(int limit);
+    case (alloc_case::range(
+        0, 4
+    ))
+      0: return PwrMax;
+      1: return alloc_case::range(0, PwrMax);
+      2: return alloc_case::range(0, 1024);
+      default: return alloc_case::range(limit / 4, limit);
+    endcase
+  endfunction
+
+  // A cut before the first boundary allocation, and one with capping disabled, start nothing
+  task automatic test_cut_ignored_unpublished();
+    @(negedge clk);
+    cut = 1'b1;
+    @(negedge clk);
+    cut = 1'b0;
+    repeat (1200) begin
+      sb.check(!busy && !done && !cut_done, "cut_unpublished: a cut ran before any allocation");
+      @(negedge clk);
+    end
+    sb.check(part_budget == '0 && claim_guar == '0 && claim_total == '0,
+             "cut_unpublished: outputs changed");
+  endtask
+
+  task automatic test_cut_ignored();
+    alloc_case   cs;
+    alloc_result prior;
+    cs = new("cut_ignored");
+    cs.randomize_all();
+    cs.drop_cap_en = 1'b0;
+    run_and_compare(cs);
+    prior = capture();
+
+    // Capping disabled in the cut cycle
+    @(negedge clk);
+    glob.cap_en = 1'b0;
+    plat_limit = '0;
+    cut = 1'b1;
+    @(negedge clk);
+    cut = 1'b0;
+    repeat (1200) begin
+      sb.check(!busy && !done && !cut_done, "cut_ignored: a cut ran with capping disabled");
+      @(negedge clk);
+    end
+
+    // A strobe that starts nothing leaves no claims for a cut
+    tick.period = 1'b1;
+    @(negedge clk);
+    tick.period = 1'b0;
+    glob.cap_en = 1'b1;
+    @(negedge clk);
+    cut = 1'b1;
+    @(negedge clk);
+    cut = 1'b0;
+    repeat (1200) begin
+      sb.check(!busy && !done && !cut_done,
+               "cut_ignored: a cut ran after a strobe with capping off");
+      @(negedge clk);
+    end
+    sb.check(int'(part_budget[0]) == prior.part_budget[0] && int'(claim_guar) == prior.claim_guar,
+             "cut_ignored: outputs changed");
+  endtask
+
+  // A cut in the cycle of a period strobe gives way to the boundary allocation, which takes
+  // the die limit of that cycle
+  task automatic test_cut_at_strobe();
+    alloc_case   cs;
+    alloc_result r;
+    cs = new("cut_at_strobe_first");
+    cs.randomize_all();
+    cs.drop_cap_en = 1'b0;
+    run_and_compare(cs);
+    cs.name = "cut_at_strobe";
+    cs.die_limit = cut_limit(cs.socket_limit);
+    cs.stale_avg = 1'b0;
+    run_case(cs, r, 1'b0, 1'b1);
+    sb.compare(cs, r, 1'b0);
+  endtask
+
+  // Cuts after boundary allocations with their own die limits, one of them in the cycle of
+  // done_o and some with capping disabled while they run
+  task automatic test_cut_random(int count);
+    for (int n = 0; n < count; n++) begin
+      alloc_case cs;
+      alloc_result r;
+      int cuts;
+      cs = new($sformatf("cut_boundary_%0d", n));
+      cs.randomize_all();
+      cs.die_limit = (alloc_case::range(0, 2) == 0) ? PwrMax : cut_limit(cs.socket_limit);
+      run_and_compare(cs);
+      cuts = alloc_case::range(1, 3);
+      for (int k = 0; k < cuts; k++) begin
+        int drop;
+        drop = (alloc_case::range(0, 5) == 0) ? alloc_case::range(1, 900) : 0;
+        run_cut(cs, cut_limit(cs.plat_limit), cut_limit(cs.socket_limit), $sformatf(
+                "cut_%0d_%0d", n, k), r, drop);
+      end
+      if ((n + 1) % 20 == 0) begin
+        $display("alloc: %0d cut cases, %0d checks, %0d errors", n + 1, sb.checks, sb.errors);
+      end
+    end
+  endtask
+
+  // A cut in the cycle of done_o
+  task automatic test_cut_at_done();
+    alloc_case cs;
+    alloc_case cut_cs;
+    alloc_result r;
+    int cycle;
+    cs = new("cut_at_done");
+    cs.randomize_all();
+    cs.avg_delay = 0;
+    cs.stale_avg = 1'b0;
+    cs.drop_cap_en = 1'b0;
+    cs.disturb = 1'b0;
+    @(negedge clk);
+    apply(cs);
+    load_averages(cs);
+    tick.period = 1'b1;
+    avg_valid   = 1'b1;
+    @(negedge clk);
+    tick.period = 1'b0;
+    avg_valid = 1'b0;
+    cycle = 1;
+    while (!done && cycle <= TimeoutCycles) begin
+      @(negedge clk);
+      cycle++;
+    end
+    r = capture();
+    r.cycles = cycle;
+    sb.compare(cs, r, 1'b0);
+    cut_cs = new cs;
+    cut_cs.name = "cut_in_done_cycle";
+    cut_cs.plat_limit = cut_limit(cs.socket_limit);
+    plat_limit = pwr_t'(cut_cs.plat_limit);
+    cut = 1'b1;
+    @(negedge clk);
+    cut = 1'b0;
+    disturb_unread();
+    wait_cut(cut_cs.name, r);
+    sb.compare(cut_cs, r, 1'b0);
+    sb.cut_cases++;
+  endtask
+
+  // A cut takes as long as a boundary allocation whose averages come early
+  task automatic test_cut_schedule();
+    int expected[2];
+    expected = '{WorstCycles, WorstCycles - 330};
+    for (int n = 0; n < 2; n++) begin
+      alloc_case   cs;
+      alloc_result r;
+      cs = new($sformatf("cut_schedule_%0d", n));
+      cs.socket_limit = 100 * 1024;
+      cs.headroom = 32;
+      for (int c = 0; c < NC; c++) cs.core_avg[c] = 3 * 1024 + c;
+      for (int p = 0; p < NP; p++) begin
+        cs.demand[p] = 50 * 1024;
+        cs.guarantee[p] = 20 * 1024;
+        cs.weight[p] = p + 1;
+      end
+      cs.policy = n;
+      run_and_compare(cs);
+      run_cut(cs, 90 * 1024, 80 * 1024, $sformatf("cut_schedule_run_%0d", n), r);
+      sb.check(r.cycles == expected[n], $sformatf(
+               "%s: cut_done_o %0d cycles after the cut, schedule gives %0d",
+               cs.name,
+               r.cycles,
+               expected[n]
+               ));
+    end
   endtask
 
   initial begin
@@ -571,9 +836,14 @@ module tb_alloc;
     dom_cap = '0;
     dom_sust = '0;
     core_leak = '0;
+    die_limit = '1;
+    cut = 1'b0;
     repeat (5) @(negedge clk);
     rst_ni = 1'b1;
     repeat (2) @(negedge clk);
+
+    $display("alloc: cut before the first allocation");
+    test_cut_ignored_unpublished();
 
     $display("alloc: directed cases, %0d partitions, %0d cores", NP, NC);
     test_exact_guarantees();
@@ -592,6 +862,17 @@ module tb_alloc;
     test_cap_disabled();
     for (int n = 0; n < 4; n++) test_reset_mid_run(n);
     $display("alloc: directed done, %0d checks, %0d errors", sb.checks, sb.errors);
+
+    $display("alloc: cuts");
+`ifndef ALLOC_REDUCED
+    test_cut_schedule();
+`endif
+    test_cut_ignored();
+    test_cut_at_strobe();
+    test_cut_at_done();
+    test_cut_random(60);
+    $display("alloc: cuts done, %0d cut cases, %0d checks, %0d errors", sb.cut_cases, sb.checks,
+             sb.errors);
 
     $display("alloc: %0d random cases", RandomCases);
     for (int n = 0; n < RandomCases; n++) begin

@@ -87,13 +87,18 @@ module tb_alloc_sust;
       .dom_cap_i       (dom_cap),
       .dom_sust_pwr_i  (dom_sust_pwr),
       .core_leak_i     (core_leak),
+      .die_limit_i     ('1),
+      .cut_i           (1'b0),
       .busy_o          (busy),
       .done_o          (done),
+      .cut_done_o      (),
       .part_budget_o   (part_budget),
       .core_budget_o   (core_budget),
       .socket_oversub_o(socket_oversub),
       .dom_oversub_o   (dom_oversub),
-      .map_error_o     (map_error)
+      .map_error_o     (map_error),
+      .claim_guar_o    (),
+      .claim_total_o   ()
   );
 
   initial clk = 1'b0;
