@@ -157,6 +157,57 @@ defaults are the ``kpc_pkg`` types named below. Every port is synchronous to
      - out
      - logic
      - Level interrupt to management firmware
+   * - ``d2d_tx_req_o``
+     - out
+     - ``d2d_tx_req_t`` (valid, msg)
+     - Message to the die-to-die sideband, taken in a cycle with valid and
+       ready both high
+   * - ``d2d_tx_rsp_i``
+     - in
+     - ``d2d_tx_rsp_t`` (ready)
+     - The sideband takes the message in this cycle
+   * - ``d2d_rx_i``
+     - in
+     - ``d2d_rx_t`` (link_up, valid, msg)
+     - Link-up of the sideband and a message from the peer die, taken in
+       every cycle with valid high
+
+The three sideband types are the type parameters ``d2d_tx_req_t``,
+``d2d_tx_rsp_t`` and ``d2d_rx_t`` of ``kpc_top``, after ``cg_rsp_t``. Their
+message ``d2d_msg_t`` has 75 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Grant
+     - Report
+   * - ``kind``
+     - 1
+     - 0
+     - 1
+   * - ``tag``
+     - 2
+     - Tag of the grant
+     - Tag of the latest grant received
+   * - ``value``
+     - 24
+     - Grant
+     - Holding
+   * - ``guar``
+     - 24
+     - 0
+     - Guaranteed claim of the reporting die
+   * - ``demand``
+     - 24
+     - 0
+     - Demand (total claim) of the reporting die
+
+The fields are packed in the order of the table, ``kind`` at the top. The
+chapter Die-to-die budget exchange gives the protocol. A die that has no
+peer, or that runs standalone, ties ``d2d_tx_rsp_i.ready`` to 1 and
+``d2d_rx_i`` to 0.
 
 Reset
 =====
@@ -169,6 +220,10 @@ always restarts the whole block. Droop response, capping, DVFS and the
 budget guard start disabled and are enabled separately through CTRL. The
 first DVFS enable after reset resynchronizes every domain (see the DVFS
 section).
+
+The block sends nothing on ``d2d_tx_req_o`` and ignores ``d2d_rx_i`` while
+``rst_ni`` is low, in the first cycle after the synchronized reset is
+released, and while ``d2d_rx_i.link_up`` is low.
 
 Number formats
 ==============

@@ -29,6 +29,9 @@ module kpc_cfg
     output leak_table_t                       leak_o,
     output vf_table_t                         vf_min_o,
     output baseline_t    [Cfg.NumDomains-1:0] baseline_o,
+    // Exchange registers (active copies) and exchange state
+    output d2d_regs_t                         d2d_regs_o,
+    input  d2d_status_t                       d2d_status_i,
     // Telemetry access
     output irq_vec_t                          irq_clear_o,
     output cnt_req_t                          cnt_req_o,
@@ -146,6 +149,7 @@ module kpc_cfg
   glob_regs_t                    glob_pend;
   part_regs_t [Cfg.NumParts-1:0] part_pend;
   part_idx_t  [Cfg.NumCores-1:0] core_map_pend;
+  d2d_regs_t                     d2d_pend;
 
   kpc_cfg_regs #(
       .Cfg(Cfg)
@@ -168,12 +172,14 @@ module kpc_cfg
       .glob_pend_o      (glob_pend),
       .part_pend_o      (part_pend),
       .core_map_pend_o  (core_map_pend),
+      .d2d_pend_o       (d2d_pend),
       .glob_o           (glob_o),
       .release_stagger_o(release_stagger_o),
       .dom_o            (dom_o),
       .boot_vcode_o     (dom_boot_vcode_o),
       .part_o           (part_o),
       .core_map_o       (core_map_o),
+      .d2d_o            (d2d_regs_o),
       .act_parts_o      (act_parts),
       .irq_clear_o      (irq_clear_o)
   );
@@ -237,6 +243,8 @@ module kpc_cfg
       .recip_i          (recip),
       .tb_pending_i     (tb_pending),
       .vf_ok_i          (vf_ok),
+      .d2d_i            (d2d_pend),
+      .d2d_status_i     (d2d_status_i),
       .rd_sensor_i      (rd_sensor_word),
       .rd_weight_i      (rd_weight_word),
       .rd_vf_i          (rd_vf_word),
@@ -294,6 +302,10 @@ module kpc_cfg
       wr_commit && wr_user != RequesterMgmt |->
       wr_dec.block == BlkPage && 32'(wr_dec.unit) == 32'(wr_user) &&
       wr_dec.word inside {PwDemand, PwWeight});
+  a_partition_no_exchange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_done && !rd_err && rd_user != RequesterMgmt |->
+      !(rd_dec.block == BlkGlob && rd_dec.word >= GwD2dRole));
   a_refused_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done && wr_user > RequesterMgmt |->
       wr_err);

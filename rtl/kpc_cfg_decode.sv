@@ -56,9 +56,11 @@ module kpc_cfg_decode
       offset = addr_i - MapGlobBase;
       dec.block = BlkGlob;
       dec.word = map_word_t'(word_of(offset, MapGlobSize));
-      dec.hit = dec.word < map_word_t'(MapGlobWords);
+      dec.hit = (dec.word < map_word_t'(MapGlobWords)) ||
+          ((dec.word >= GwD2dRole) && (32'(dec.word) < 32'(GwD2dRole) + MapD2dWords));
       dec.writable = (!(dec.word inside {GwId, GwStatus, GwRecip}) && (dec.word < GwSocketPwr)) ||
-          (dec.word inside {GwPredShift, GwPredMask, GwPredDisp, GwReleaseStagger});
+          (dec.word inside {GwPredShift, GwPredMask, GwPredDisp, GwReleaseStagger}) ||
+          ((dec.word >= GwD2dRole) && (32'(dec.word) < 32'(GwD2dRole) + MapD2dRwWords));
     end else if (in_block(addr_i, MapSensorBase, MapSensorSize)) begin
       offset       = addr_i - MapSensorBase;
       dec.block    = BlkSensor;
@@ -108,7 +110,7 @@ module kpc_cfg_decode
       offset       = addr_i - MapCounterBase;
       dec.block    = BlkCnt;
       dec.index    = map_index_t'(word_of(offset, MapCounterSize));
-      dec.hit      = 1'b1;
+      dec.hit      = 32'(dec.index) < CounterCount;
       dec.writable = 1'b0;
     end
   end

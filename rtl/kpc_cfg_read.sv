@@ -26,6 +26,9 @@ module kpc_cfg_read
     input  recip_t                           recip_i,
     input  logic                             tb_pending_i,
     input  logic                             vf_ok_i,
+    // Exchange registers, pending copies of the shadowed ones, and exchange state
+    input  d2d_regs_t                        d2d_i,
+    input  d2d_status_t                      d2d_status_i,
     // Table words at the read index
     input  map_data_t                        rd_sensor_i,
     input  map_data_t                        rd_weight_i,
@@ -152,6 +155,26 @@ module kpc_cfg_read
       glob_view[GwPredDisp] |= place(32'(glob_i.pred_disp[l]), l * PredDispStride);
     end
     glob_view[GwReleaseStagger] = 32'(release_stagger_i);
+    glob_view[GwD2dRole] = 32'(d2d_i.role);
+    glob_view[GwD2dWeights] = place(32'(d2d_i.weight_primary), D2dWeightPrimaryLsb) |
+        place(32'(d2d_i.weight_secondary), D2dWeightSecondaryLsb);
+    glob_view[GwD2dPeerReserve] = 32'(d2d_i.peer_reserve);
+    glob_view[GwD2dUncappedDraw] = 32'(d2d_i.uncapped_draw);
+    glob_view[GwD2dGrantStep] = 32'(d2d_i.grant_step);
+    glob_view[GwD2dResendInterval] = 32'(d2d_i.resend_interval);
+    glob_view[GwD2dSilentCount] = 32'(d2d_i.silent_count);
+    glob_view[GwD2dReservation] = 32'(d2d_status_i.reservation);
+    glob_view[GwD2dHolding] = 32'(d2d_status_i.holding);
+    glob_view[GwD2dGrant] = place(32'(d2d_status_i.grant), D2dGrantValueLsb) |
+        place(32'(d2d_status_i.grant_tag), D2dGrantTagLsb) |
+        place(32'(d2d_status_i.grant_outstanding), D2dGrantOutstandingLsb);
+    glob_view[GwD2dPeerGuarantee] = 32'(d2d_status_i.peer_guar);
+    glob_view[GwD2dPeerDemand] = 32'(d2d_status_i.peer_demand);
+    glob_view[GwD2dStatus] = place(32'(d2d_status_i.role), D2dStatusRoleLsb) |
+        place(32'(d2d_status_i.link_up), D2dStatusLinkUpLsb) |
+        place(32'(d2d_status_i.peer_valid), D2dStatusPeerValidLsb) |
+        place(32'(d2d_status_i.grant_outstanding), D2dStatusOutstandingLsb) |
+        place(32'(d2d_status_i.oversub), D2dStatusOversubLsb);
   end
 
   always_comb begin

@@ -27,6 +27,7 @@ module kpc_cfg_regs
     output glob_regs_t                       glob_pend_o,
     output part_regs_t  [  Cfg.NumParts-1:0] part_pend_o,
     output part_idx_t   [  Cfg.NumCores-1:0] core_map_pend_o,
+    output d2d_regs_t                        d2d_pend_o,
     // Values the units use
     output glob_regs_t                       glob_o,
     output time_t                            release_stagger_o,
@@ -34,6 +35,7 @@ module kpc_cfg_regs
     output vcode_t      [Cfg.NumDomains-1:0] boot_vcode_o,
     output part_regs_t  [  Cfg.NumParts-1:0] part_o,
     output part_idx_t   [  Cfg.NumCores-1:0] core_map_o,
+    output d2d_regs_t                        d2d_o,
     output part_count_t                      act_parts_o,
     output irq_vec_t                         irq_clear_o
 );
@@ -112,6 +114,17 @@ module kpc_cfg_regs
   // struct keep their netlists.
   localparam time_t ReleaseStaggerReset = 16'd64;
 
+  localparam d2d_regs_t D2dReset = '{
+      role: RoleStandalone,
+      weight_primary: 8'd1,
+      weight_secondary: 8'd1,
+      peer_reserve: '1,
+      uncapped_draw: '1,
+      grant_step: 24'd1024,
+      resend_interval: 16'd4000,
+      silent_count: 8'd8
+  };
+
   function automatic part_regs_t part_reset(input part_idx_t index);
     return '{demand: '0, weight: 8'd1, guarantee: '0, cap: '1, rank: index};
   endfunction
@@ -133,6 +146,12 @@ module kpc_cfg_regs
   part_regs_t  [NP-1:0] part_act_q;
   part_idx_t   [NC-1:0] core_map_q;
   part_idx_t   [NC-1:0] core_map_act_q;
+  d2d_regs_t            d2d_q;
+  role_e                act_role_q;
+  die_weight_t          act_weight_primary_q;
+  die_weight_t          act_weight_secondary_q;
+  pwr_t                 act_peer_reserve_q;
+  pwr_t                 act_grant_step_q;
   irq_vec_t             irq_clear_q;
   logic                 wr_exec_q;
   logic                 wr_err;
@@ -207,6 +226,7 @@ module kpc_cfg_regs
 
   // Merge the strobed bytes into the fields that the value checks look at
   logic         dvfs_en_new;
+  logic         cap_en_new;
   policy_e      policy_new;
   action_e      action_new;
   part_count_t  parts_new;
@@ -215,8 +235,10 @@ module kpc_cfg_regs
   disp_t        wake_new;
   pred_fast_t   pred_fast_new;
   pred_slow_t   pred_slow_new;
+  role_e        role_new;
 
   assign dvfs_en_new = 1'(field(32'(glob_q.dvfs_en), CtrlDvfsEnLsb));
+  assign cap_en_new = 1'(field(32'(glob_q.cap_en), CtrlCapEnLsb));
   assign policy_new = policy_e'(field(32'(glob_q.policy), ModePolicyLsb));
   assign action_new = action_e'(field(32'(glob_q.action), ModeActionLsb));
   assign parts_new = part_count_t'(field(32'(glob_q.parts_in_use), ModePartsLsb));
@@ -225,6 +247,7 @@ module kpc_cfg_regs
   assign wake_new = disp_t'(field(32'(glob_q.wake_level), DispatchWakeLsb));
   assign pred_fast_new = pred_fast_t'(field(32'(glob_q.pred_fast_shift), PredFastLsb));
   assign pred_slow_new = pred_slow_t'(field(32'(glob_q.pred_slow_shift), PredSlowLsb));
+  assign role_new = role_e'(field(32'(d2d_q.role), 0));
 
   // Check the timebase candidate a cycle ahead of the commit. The pending
   // window is never below MinWindowCycles, so a period write needs no window check.
@@ -257,7 +280,9 @@ module kpc_cfg_regs
     value_err = 1'b0;
     if (wr_dec_i.block == BlkGlob) begin
       unique case (wr_dec_i.word)
-        GwCtrl: value_err = dvfs_en_new && !vf_ok_i;
+        // Refuse capping while a role change waits for its boundary, so that a
+        // role always comes into force with capping disabled
+        GwCtrl: value_err = (dvfs_en_new && !vf_ok_i) || (cap_en_new && (d2d_q.role != act_role_q));
         GwMode:
         value_err = !(policy_new inside {PolicyFair, PolicyStrict, PolicyHardCap}) ||
             !(action_new inside {ActionStretch, ActionThrottle, ActionBoth}) ||
@@ -270,6 +295,8 @@ module kpc_cfg_regs
         GwPredShift:
         value_err = (32'(pred_fast_new) > PredFastMax) || (pred_slow_new == '0) ||
             (32'(pred_slow_new) > PredSlowMax) || (32'(pred_slow_new) <= 32'(pred_fast_new));
+        GwD2dRole:
+        value_err = glob_q.cap_en || !(role_new inside {RoleStandalone, RolePrimary, RoleSecondary});
         default: value_err = 1'b0;
       endcase
     end else if (wr_dec_i.block == BlkVf) begin
@@ -364,6 +391,31 @@ module kpc_cfg_regs
   end
 
   assign release_stagger_o = release_stagger_q;
+
+  // Exchange registers, pending copies of the shadowed ones
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2d_q <= D2dReset;
+    end else if (wr_commit && wr_dec_i.block == BlkGlob) begin
+      unique case (wr_dec_i.word)
+        GwD2dRole: d2d_q.role <= role_new;
+        GwD2dWeights: begin
+          d2d_q.weight_primary <= die_weight_t'(field(
+              32'(d2d_q.weight_primary), D2dWeightPrimaryLsb
+          ));
+          d2d_q.weight_secondary <= die_weight_t'(field(
+              32'(d2d_q.weight_secondary), D2dWeightSecondaryLsb
+          ));
+        end
+        GwD2dPeerReserve: d2d_q.peer_reserve <= pwr_t'(field(32'(d2d_q.peer_reserve), 0));
+        GwD2dUncappedDraw: d2d_q.uncapped_draw <= pwr_t'(field(32'(d2d_q.uncapped_draw), 0));
+        GwD2dGrantStep: d2d_q.grant_step <= pwr_t'(field(32'(d2d_q.grant_step), 0));
+        GwD2dResendInterval: d2d_q.resend_interval <= time_t'(field(32'(d2d_q.resend_interval), 0));
+        GwD2dSilentCount: d2d_q.silent_count <= silent_count_t'(field(32'(d2d_q.silent_count), 0));
+        default: ;
+      endcase
+    end
+  end
 
   // Clear interrupt status one cycle after the commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -464,18 +516,28 @@ module kpc_cfg_regs
       for (int p = 0; p < NP; p++) begin
         part_act_q[p] <= part_reset(part_idx_t'(p));
       end
-      core_map_act_q <= '0;
+      core_map_act_q         <= '0;
+      act_role_q             <= D2dReset.role;
+      act_weight_primary_q   <= D2dReset.weight_primary;
+      act_weight_secondary_q <= D2dReset.weight_secondary;
+      act_peer_reserve_q     <= D2dReset.peer_reserve;
+      act_grant_step_q       <= D2dReset.grant_step;
     end else if (tick.period) begin
-      act_policy_q       <= glob_q.policy;
-      act_action_q       <= glob_q.action;
-      act_pred_en_q      <= glob_q.pred_en;
-      act_parts_q        <= glob_q.parts_in_use;
-      act_socket_limit_q <= glob_q.socket_limit;
-      act_kp_q           <= glob_q.kp;
-      act_ki_q           <= glob_q.ki;
-      act_gain_shift_q   <= glob_q.gain_shift;
-      part_act_q         <= part_q;
-      core_map_act_q     <= core_map_q;
+      act_policy_q           <= glob_q.policy;
+      act_action_q           <= glob_q.action;
+      act_pred_en_q          <= glob_q.pred_en;
+      act_parts_q            <= glob_q.parts_in_use;
+      act_socket_limit_q     <= glob_q.socket_limit;
+      act_kp_q               <= glob_q.kp;
+      act_ki_q               <= glob_q.ki;
+      act_gain_shift_q       <= glob_q.gain_shift;
+      part_act_q             <= part_q;
+      core_map_act_q         <= core_map_q;
+      act_role_q             <= d2d_q.role;
+      act_weight_primary_q   <= d2d_q.weight_primary;
+      act_weight_secondary_q <= d2d_q.weight_secondary;
+      act_peer_reserve_q     <= d2d_q.peer_reserve;
+      act_grant_step_q       <= d2d_q.grant_step;
     end
   end
 
@@ -495,6 +557,15 @@ module kpc_cfg_regs
     glob_o.gain_shift     = act_gain_shift_q;
   end
 
+  always_comb begin
+    d2d_o                  = d2d_q;
+    d2d_o.role             = act_role_q;
+    d2d_o.weight_primary   = act_weight_primary_q;
+    d2d_o.weight_secondary = act_weight_secondary_q;
+    d2d_o.peer_reserve     = act_peer_reserve_q;
+    d2d_o.grant_step       = act_grant_step_q;
+  end
+
   assign wr_done_o       = wr_exec_q;
   assign wr_err_o        = wr_err;
   assign wr_commit_o     = wr_commit;
@@ -504,6 +575,7 @@ module kpc_cfg_regs
   assign glob_pend_o     = glob_q;
   assign part_pend_o     = part_q;
   assign core_map_pend_o = core_map_q;
+  assign d2d_pend_o      = d2d_q;
   assign dom_o           = dom_q;
   assign boot_vcode_o    = boot_vcode_q;
   assign part_o          = part_act_q;
@@ -543,6 +615,25 @@ module kpc_cfg_regs
       wr_exec_q && wr_dec_i.block == BlkGlob && wr_dec_i.word inside {GwWindow, GwPeriod} &&
       window_new >= MinWindowCycles |->
       period_long_q == (32'(window_new) * 32'(period_new) >= MinPeriodCycles));
+  a_role_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d2d_q.role inside {RoleStandalone, RolePrimary, RoleSecondary} &&
+      act_role_q inside {RoleStandalone, RolePrimary, RoleSecondary});
+  a_role_settled_capped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) glob_q.cap_en |-> (d2d_q.role == act_role_q));
+  a_role_write_uncapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_commit && wr_dec_i.block == BlkGlob && wr_dec_i.word == GwD2dRole |-> !glob_q.cap_en);
+  a_d2d_at_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tick.period |=> $stable(
+      {
+        act_role_q,
+        act_weight_primary_q,
+        act_weight_secondary_q,
+        act_peer_reserve_q,
+        act_grant_step_q
+      }
+  ));
   a_commit_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_exec_q |=> !wr_exec_q);
 `endif

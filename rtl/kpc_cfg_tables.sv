@@ -201,6 +201,10 @@ module kpc_cfg_tables
   assign baseline_o  = baseline_q;
   assign vf_ok_o     = vf_ok_q;
 
+  // Keep lint quiet on the index bit that only the counter block uses
+  logic unused_index_msb;
+  assign unused_index_msb = rd_index_i[MapIndexW-1];
+
   // Assertions
 `ifndef SYNTHESIS
   a_one_table_write :

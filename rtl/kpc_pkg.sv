@@ -140,19 +140,22 @@ package kpc_pkg;
 
   // Interrupt causes, bit positions of the status register
   typedef enum int unsigned {
-    IrqWarn      = 0,
-    IrqTrip      = 1,
-    IrqFault     = 2,
-    IrqProchot   = 3,
-    IrqPeak      = 4,
-    IrqSustained = 5,
-    IrqOverrun   = 6,
-    IrqOversub   = 7,
-    IrqMapError  = 8,
-    IrqTimeout   = 9
+    IrqWarn        = 0,
+    IrqTrip        = 1,
+    IrqFault       = 2,
+    IrqProchot     = 3,
+    IrqPeak        = 4,
+    IrqSustained   = 5,
+    IrqOverrun     = 6,
+    IrqOversub     = 7,
+    IrqMapError    = 8,
+    IrqTimeout     = 9,
+    IrqLinkLost    = 10,
+    IrqSilent      = 11,
+    IrqSockOversub = 12
   } irq_cause_e;
 
-  localparam int unsigned IrqCount = 10;
+  localparam int unsigned IrqCount = 13;
   typedef logic [IrqCount-1:0] irq_vec_t;
 
   // AXI4-Lite with the requester ID in AWUSER and ARUSER
@@ -232,8 +235,9 @@ package kpc_pkg;
     disp_t  dispatch;
   } core_out_t;
 
-  // Telemetry counter read port
-  localparam int unsigned CounterIdxW = 7;
+  // Telemetry counter read port, and the counters in use from index 0
+  localparam int unsigned CounterIdxW = 8;
+  localparam int unsigned CounterCount = 132;
 
   typedef struct packed {
     logic                   valid;
@@ -483,7 +487,7 @@ package kpc_pkg;
 
   // Decoded address fields
   localparam int unsigned MapUnitW = 3;  // domain, partition or core group
-  localparam int unsigned MapIndexW = 7;  // entry of a table or array
+  localparam int unsigned MapIndexW = 8;  // entry of a table or array
   localparam int unsigned MapWordW = 6;  // register of a block or page
   localparam int unsigned MapCoreGroupW = 2;
 
@@ -517,15 +521,18 @@ package kpc_pkg;
   localparam map_addr_t MapBaselineSize = 16'h0200;
   localparam map_addr_t MapBaselineStride = 16'h0040;
   localparam map_addr_t MapCounterBase = 16'h0C00;
-  localparam map_addr_t MapCounterSize = 16'h0200;
+  localparam map_addr_t MapCounterSize = 16'h0400;
   localparam map_addr_t MapPartBase = 16'h8000;
   localparam map_addr_t MapPartSize = 16'h8000;
   localparam map_addr_t MapPartStride = 16'h1000;
 
   // Registers per block, the writable ones first, except the words added
   // after the read-only ones (BOOT_VCODE and PRED of a domain, the prediction
-  // and release stagger words of the global block)
+  // and release stagger words of the global block). The exchange words of the
+  // global block start at GwD2dRole, after one unmapped word.
   localparam int unsigned MapGlobWords = 39;
+  localparam int unsigned MapD2dWords = 13;
+  localparam int unsigned MapD2dRwWords = 7;
   localparam int unsigned MapDomWords = 16;
   localparam int unsigned MapDomRwWords = 8;
   localparam int unsigned MapPageWords = 10;
@@ -571,6 +578,19 @@ package kpc_pkg;
   localparam map_word_t GwPredMask = 6'd36;
   localparam map_word_t GwPredDisp = 6'd37;
   localparam map_word_t GwReleaseStagger = 6'd38;
+  localparam map_word_t GwD2dRole = 6'd40;
+  localparam map_word_t GwD2dWeights = 6'd41;
+  localparam map_word_t GwD2dPeerReserve = 6'd42;
+  localparam map_word_t GwD2dUncappedDraw = 6'd43;
+  localparam map_word_t GwD2dGrantStep = 6'd44;
+  localparam map_word_t GwD2dResendInterval = 6'd45;
+  localparam map_word_t GwD2dSilentCount = 6'd46;
+  localparam map_word_t GwD2dReservation = 6'd47;
+  localparam map_word_t GwD2dHolding = 6'd48;
+  localparam map_word_t GwD2dGrant = 6'd49;
+  localparam map_word_t GwD2dPeerGuarantee = 6'd50;
+  localparam map_word_t GwD2dPeerDemand = 6'd51;
+  localparam map_word_t GwD2dStatus = 6'd52;
 
   // Domain registers
   localparam map_word_t DwHoldTime = 6'd0;
@@ -654,6 +674,16 @@ package kpc_pkg;
   localparam int unsigned PredHoldLsb = 0;
   localparam int unsigned PredThrLsb = 16;
   localparam int unsigned PredEntryLsb = 28;
+  localparam int unsigned D2dWeightPrimaryLsb = 0;
+  localparam int unsigned D2dWeightSecondaryLsb = 8;
+  localparam int unsigned D2dGrantValueLsb = 0;
+  localparam int unsigned D2dGrantTagLsb = 24;
+  localparam int unsigned D2dGrantOutstandingLsb = 31;
+  localparam int unsigned D2dStatusRoleLsb = 0;
+  localparam int unsigned D2dStatusLinkUpLsb = 2;
+  localparam int unsigned D2dStatusPeerValidLsb = 3;
+  localparam int unsigned D2dStatusOutstandingLsb = 4;
+  localparam int unsigned D2dStatusOversubLsb = 5;
 
   // Fixed values
   localparam logic [AxiDataW-1:0] MapIdValue = 32'h4B50_4301;

@@ -20,6 +20,7 @@ module kpc_telem
     input  logic       [Cfg.NumDomains-1:0] peak_thr_i,
     input  logic       [Cfg.NumDomains-1:0] pred_evt_i,
     input  level_t     [Cfg.NumDomains-1:0] pred_level_i,
+    input  d2d_evt_t                        d2d_evt_i,
     input  irq_vec_t                        irq_cause_i,
     input  irq_vec_t                        irq_clear_i,
     input  cnt_req_t                        cnt_req_i,
@@ -41,7 +42,12 @@ module kpc_telem
   localparam int PeakBase = ThermBase + int'(MaxDomains);
   localparam int PredEvtBase = PeakBase + int'(MaxDomains);
   localparam int PredLevelBase = PredEvtBase + int'(MaxDomains);
-  localparam int NumCounters = PredLevelBase + int'(MaxDomains);
+  localparam int ExchangeBase = PredLevelBase + int'(MaxDomains);
+  localparam int GrantSentIndex = ExchangeBase;
+  localparam int ResendIndex = ExchangeBase + 1;
+  localparam int ReportIndex = ExchangeBase + 2;
+  localparam int LinkDownIndex = ExchangeBase + 3;
+  localparam int NumCounters = ExchangeBase + 4;
   localparam int NumIndices = 2 ** CounterIdxW;
 
   // Counter array, four counters to a word
@@ -124,6 +130,7 @@ module kpc_telem
 
   // Energy and interrupts
   energy_t    [         NP-1:0] energy_q;
+  irq_vec_t                     cause;
   irq_vec_t                     status_d;
   irq_vec_t                     status_q;
   logic                         irq_q;
@@ -146,6 +153,10 @@ module kpc_telem
       event_d[PredEvtBase+d] = pred_evt_i[d];
       event_d[PredLevelBase+d] = pred_level_i[d] != '0;
     end
+    event_d[GrantSentIndex] = d2d_evt_i.grant_sent;
+    event_d[ResendIndex]    = d2d_evt_i.resend;
+    event_d[ReportIndex]    = d2d_evt_i.report_rx;
+    event_d[LinkDownIndex]  = d2d_evt_i.link_down;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,8 +377,16 @@ module kpc_telem
 
   assign energy_o = energy_q;
 
+  // Add the exchange causes
+  always_comb begin
+    cause                 = irq_cause_i;
+    cause[IrqLinkLost]    = irq_cause_i[IrqLinkLost] | d2d_evt_i.link_lost;
+    cause[IrqSilent]      = irq_cause_i[IrqSilent] | d2d_evt_i.silent;
+    cause[IrqSockOversub] = irq_cause_i[IrqSockOversub] | d2d_evt_i.oversub;
+  end
+
   // Set status on cause, clear on write one, set wins
-  assign status_d = (status_q & ~irq_clear_i) | irq_cause_i;
+  assign status_d = (status_q & ~irq_clear_i) | cause;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -422,10 +441,10 @@ module kpc_telem
       {clear_q, upd_read, upd_write, serve_ram}
   ));
   a_status_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_cause_i != '0 |=> (status_q & $past(
-      irq_cause_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cause != '0 |=> (status_q & $past(
+      cause
   )) == $past(
-      irq_cause_i
+      cause
   ));
 
   for (genvar i = 0; i < NumCounters; i++) begin : g_no_wrap
@@ -438,6 +457,8 @@ module kpc_telem
     else $error("kpc_telem: the counter map holds %0d cores and %0d domains", MaxCores, MaxDomains);
     assert (NumCounters <= NumIndices && NumCounters % Lanes == 0)
     else $error("kpc_telem: %0d counters do not fill whole words of the index range", NumCounters);
+    assert (NumCounters == int'(CounterCount))
+    else $error("kpc_telem: %0d counters, the register map reads %0d", NumCounters, CounterCount);
   end
 `endif
 

@@ -9,28 +9,35 @@ module kpc_top
     parameter type vr_req_t = kpc_pkg::vr_req_t,
     parameter type vr_rsp_t = kpc_pkg::vr_rsp_t,
     parameter type cg_req_t = kpc_pkg::cg_req_t,
-    parameter type cg_rsp_t = kpc_pkg::cg_rsp_t
+    parameter type cg_rsp_t = kpc_pkg::cg_rsp_t,
+    parameter type d2d_tx_req_t = kpc_pkg::d2d_tx_req_t,
+    parameter type d2d_tx_rsp_t = kpc_pkg::d2d_tx_rsp_t,
+    parameter type d2d_rx_t = kpc_pkg::d2d_rx_t
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Cores
-    input  core_in_t  [  Cfg.NumCores-1:0] core_i,
-    output core_out_t [  Cfg.NumCores-1:0] core_o,
+    input  core_in_t    [  Cfg.NumCores-1:0] core_i,
+    output core_out_t   [  Cfg.NumCores-1:0] core_o,
     // Regulator controller
-    output vr_req_t   [Cfg.NumDomains-1:0] vr_req_o,
-    input  vr_rsp_t   [Cfg.NumDomains-1:0] vr_rsp_i,
+    output vr_req_t     [Cfg.NumDomains-1:0] vr_req_o,
+    input  vr_rsp_t     [Cfg.NumDomains-1:0] vr_rsp_i,
     // Clock generators
-    output cg_req_t   [Cfg.NumDomains-1:0] cg_req_o,
-    input  cg_rsp_t   [Cfg.NumDomains-1:0] cg_rsp_i,
+    output cg_req_t     [Cfg.NumDomains-1:0] cg_req_o,
+    input  cg_rsp_t     [Cfg.NumDomains-1:0] cg_rsp_i,
     // Sensors and platform
-    input  temp_t     [Cfg.NumSensors-1:0] sensor_i,
-    input  logic                           prochot_ni,
-    input  pwr_t                           plat_pwr_limit_i,
-    input  cur_t                           plat_cur_limit_i,
+    input  temp_t       [Cfg.NumSensors-1:0] sensor_i,
+    input  logic                             prochot_ni,
+    input  pwr_t                             plat_pwr_limit_i,
+    input  cur_t                             plat_cur_limit_i,
     // Management
-    input  axi_req_t                       axi_req_i,
-    output axi_rsp_t                       axi_rsp_o,
-    output logic                           irq_o
+    input  axi_req_t                         axi_req_i,
+    output axi_rsp_t                         axi_rsp_o,
+    output logic                             irq_o,
+    // Die-to-die sideband
+    output d2d_tx_req_t                      d2d_tx_req_o,
+    input  d2d_tx_rsp_t                      d2d_tx_rsp_i,
+    input  d2d_rx_t                          d2d_rx_i
 );
 
   localparam int unsigned NC = Cfg.NumCores;
@@ -130,6 +137,16 @@ module kpc_top
   logic         [ND-1:0]         timeout;
   logic                          dvfs_active;
 
+  // Die-to-die exchange
+  pwr_t                          die_limit;
+  logic                          cut;
+  logic                          cut_done;
+  pwr_t                          claim_guar;
+  pwr_t                          claim_total;
+  d2d_regs_t                     d2d_regs;
+  d2d_status_t                   d2d_status;
+  d2d_evt_t                      d2d_evt;
+
   // Unpack the core pins
   logic         [NC-1:0]         evt_valid;
   delta_t       [NC-1:0][NE-1:0] evt_delta;
@@ -166,6 +183,8 @@ module kpc_top
       .leak_o           (leak_table),
       .vf_min_o         (vf_min),
       .baseline_o       (baseline),
+      .d2d_regs_o       (d2d_regs),
+      .d2d_status_i     (d2d_status),
       .irq_clear_o      (irq_clear),
       .cnt_req_o        (cnt_req),
       .cnt_rsp_i        (cnt_rsp),
@@ -352,14 +371,30 @@ module kpc_top
       .dom_cap_i       (dom_cap),
       .dom_sust_pwr_i  (dom_sust_pwr),
       .core_leak_i     (core_leak),
+      .die_limit_i     (die_limit),
+      .cut_i           (cut),
       .busy_o          (alloc_busy),
       .done_o          (alloc_done),
+      .cut_done_o      (cut_done),
       .part_budget_o   (part_budget),
       .core_budget_o   (core_budget),
       .socket_oversub_o(socket_oversub),
       .dom_oversub_o   (dom_oversub),
-      .map_error_o     (map_error)
+      .map_error_o     (map_error),
+      .claim_guar_o    (claim_guar),
+      .claim_total_o   (claim_total)
   );
+
+  // Hold the exchange off, a standalone die, until kpc_d2d drives these nets
+  assign die_limit    = '1;
+  assign cut          = 1'b0;
+  assign d2d_status   = '0;
+  assign d2d_evt      = '0;
+  assign d2d_tx_req_o = '0;
+
+  // Keep lint quiet on the nets kpc_d2d will take
+  logic unused_d2d;
+  assign unused_d2d = ^{d2d_regs, cut_done, claim_guar, claim_total, d2d_tx_rsp_i, d2d_rx_i};
 
   kpc_pi #(
       .Cfg(Cfg)
@@ -412,16 +447,21 @@ module kpc_top
   );
 
   // Interrupt causes
-  assign irq_cause[IrqWarn]      = |warn;
-  assign irq_cause[IrqTrip]      = |trip;
-  assign irq_cause[IrqFault]     = |fault;
-  assign irq_cause[IrqProchot]   = prochot;
-  assign irq_cause[IrqPeak]      = |peak_thr;
-  assign irq_cause[IrqSustained] = |sust_active;
-  assign irq_cause[IrqOverrun]   = |overrun;
-  assign irq_cause[IrqOversub]   = socket_oversub | (|dom_oversub);
-  assign irq_cause[IrqMapError]  = map_error;
-  assign irq_cause[IrqTimeout]   = |timeout;
+  assign irq_cause[IrqWarn]        = |warn;
+  assign irq_cause[IrqTrip]        = |trip;
+  assign irq_cause[IrqFault]       = |fault;
+  assign irq_cause[IrqProchot]     = prochot;
+  assign irq_cause[IrqPeak]        = |peak_thr;
+  assign irq_cause[IrqSustained]   = |sust_active;
+  assign irq_cause[IrqOverrun]     = |overrun;
+  assign irq_cause[IrqOversub]     = socket_oversub | (|dom_oversub);
+  assign irq_cause[IrqMapError]    = map_error;
+  assign irq_cause[IrqTimeout]     = |timeout;
+
+  // Exchange causes enter kpc_telem with the exchange events
+  assign irq_cause[IrqLinkLost]    = 1'b0;
+  assign irq_cause[IrqSilent]      = 1'b0;
+  assign irq_cause[IrqSockOversub] = 1'b0;
 
   kpc_telem #(
       .Cfg      (Cfg),
@@ -441,6 +481,7 @@ module kpc_top
       .peak_thr_i  (peak_thr),
       .pred_evt_i  (pred_evt),
       .pred_level_i(pred_level),
+      .d2d_evt_i   (d2d_evt),
       .irq_cause_i (irq_cause),
       .irq_clear_i (irq_clear),
       .cnt_req_i   (cnt_req),
@@ -462,6 +503,21 @@ module kpc_top
     assert (Cfg.NumSensors == Cfg.NumCores)
     else $error("kpc_top: one sensor per core");
   end
+
+  // The sideband is quiet in reset, in the first cycle after it and while the link is down
+  logic d2d_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      d2d_live_q <= 1'b0;
+    end else begin
+      d2d_live_q <= 1'b1;
+    end
+  end
+
+  a_d2d_quiet :
+  assert property (@(posedge clk_i) !(rst_n && d2d_live_q && d2d_rx_i.link_up) |->
+      !d2d_tx_req_o.valid);
 `endif
 
 endmodule

@@ -33,7 +33,10 @@ module kpc_top_pnr
     input  cur_t                               plat_cur_limit_i,
     input  axi_lite_req_t                      axi_req_i,
     output axi_lite_rsp_t                      axi_rsp_o,
-    output logic                               irq_o
+    output logic                               irq_o,
+    output d2d_tx_req_t                        d2d_tx_req_o,
+    input  d2d_tx_rsp_t                        d2d_tx_rsp_i,
+    input  d2d_rx_t                            d2d_rx_i
 );
 
   kpc_top #(
@@ -53,7 +56,10 @@ module kpc_top_pnr
       .plat_cur_limit_i(plat_cur_limit_i),
       .axi_req_i       (axi_req_i),
       .axi_rsp_o       (axi_rsp_o),
-      .irq_o           (irq_o)
+      .irq_o           (irq_o),
+      .d2d_tx_req_o    (d2d_tx_req_o),
+      .d2d_tx_rsp_i    (d2d_tx_rsp_i),
+      .d2d_rx_i        (d2d_rx_i)
   );
 
 endmodule

@@ -130,14 +130,20 @@ state in each of the following cases. Every other access returns OKAY.
    * - CTRL.DVFS_EN written as 1 while the V/F table is not non-decreasing in
        ratio (STATUS.VF_OK is 0)
      - writes to CTRL
+   * - CTRL.CAP_EN written as 1 while the pending D2D_ROLE differs from the
+       role in force (D2D_STATUS.ROLE), that is between a role write and the
+       boundary that activates it
+     - writes to CTRL
    * - Any V/F table write while CTRL.DVFS_EN is 1 or the sequencer is still
        active (STATUS.DVFS_ACTIVE is 1)
      - writes to VF_MIN
+   * - Any write while CTRL.CAP_EN is 1, or a role of 3
+     - writes to D2D_ROLE
    * - Telemetry counter that does not answer within 15 cycles of the request
      - reads of COUNTER
 
-The checks on the DVFS state and the V/F table use the values in the cycle in
-which the write changes state (cycle 2). STATUS.VF_OK is recomputed every
+The checks on the DVFS state, the V/F table and CTRL.CAP_EN use the values in
+the cycle in which the write changes state (cycle 2). STATUS.VF_OK is recomputed every
 cycle from the table and lags a table write by one cycle, which a following
 write cannot observe because of the write latency.
 
@@ -177,8 +183,8 @@ address plus the instance index times a stride.
    * - Baseline tables, domain d, entry i (0 to 15)
      - 0x0A00 to 0x0BFF
      - 0x0A00 + 4 * (16 * d + i)
-   * - Telemetry counters, index i (0 to 127)
-     - 0x0C00 to 0x0DFF
+   * - Telemetry counters, index i (0 to 131)
+     - 0x0C00 to 0x0FFF
      - 0x0C00 + 4 * i
    * - Partition page p (0 to 7)
      - 0x8000 to 0xFFFF
@@ -382,13 +388,13 @@ Global block
      - Sustained-current window in buckets, 1 to 64.
    * - 0x070
      - IRQ_STATUS
-     - [9:0] STATUS
+     - [12:0] STATUS
      - W1C
      - 0x0
      - Interrupt status, see `Interrupt status bits`_.
    * - 0x074
      - IRQ_EN
-     - [9:0] EN
+     - [12:0] EN
      - RW
      - 0x0
      - Interrupt enable per status bit.
@@ -452,6 +458,105 @@ Global block
      - 64
      - Minimum cycles between droop release steps within a domain, 0 for
        no stagger (see Droop response, Release stagger).
+   * - 0x0A0
+     - D2D_ROLE
+     - [1:0] D2D_ROLE
+     - RW Sh
+     - 0x0
+     - Exchange role: 0 standalone, 1 primary, 2 secondary. Write it only
+       while CTRL.CAP_EN is 0. A standalone die behaves as a die without the
+       exchange (see Die-to-die budget exchange).
+   * - 0x0A4
+     - D2D_WEIGHTS
+     - [7:0] PRIMARY, [15:8] SECONDARY
+     - RW Sh
+     - 0x0101
+     - Die weights of the primary and the secondary in the split of the
+       socket limit beyond the guaranteed claims.
+   * - 0x0A8
+     - D2D_PEER_RESERVE
+     - [23:0] D2D_PEER_RESERVE
+     - RW Sh
+     - 0xFFFFFF
+     - Peer reservation, the most the secondary may be using when the
+       primary has no report from it. Write a smaller bound when you know
+       one, for example when no second die is fitted.
+   * - 0x0AC
+     - D2D_UNCAPPED_DRAW
+     - [23:0] D2D_UNCAPPED_DRAW
+     - RW
+     - 0xFFFFFF
+     - Bound on the draw of this die while its capping is off, which a
+       secondary reports in that time.
+   * - 0x0B0
+     - D2D_GRANT_STEP
+     - [23:0] D2D_GRANT_STEP
+     - RW Sh
+     - 1024
+     - Smallest change of the secondary's grant that the primary sends
+       (1 W).
+   * - 0x0B4
+     - D2D_RESEND_INTERVAL
+     - [15:0] D2D_RESEND_INTERVAL
+     - RW
+     - 4000
+     - Cycles between resends of an unacknowledged grant (10 microseconds).
+   * - 0x0B8
+     - D2D_SILENT_COUNT
+     - [7:0] D2D_SILENT_COUNT
+     - RW
+     - 8
+     - Resends of one grant without a report after which the peer counts
+       as silent (IRQ_STATUS bit 11).
+   * - 0x0BC
+     - D2D_RESERVATION
+     - [23:0] D2D_RESERVATION
+     - RO
+     - 0x0
+     - Reservation R of the primary, the most the secondary may be using.
+   * - 0x0C0
+     - D2D_HOLDING
+     - [23:0] D2D_HOLDING
+     - RO
+     - 0x0
+     - Holding of the secondary, the value it reports.
+   * - 0x0C4
+     - D2D_GRANT
+     - [23:0] VALUE, [25:24] TAG, [31] OUTSTANDING
+     - RO
+     - 0x0
+     - Last grant, sent by the primary or received by the secondary.
+       OUTSTANDING is 1 while a grant of the primary waits for its
+       acknowledge.
+   * - 0x0C8
+     - D2D_PEER_GUARANTEE
+     - [23:0] D2D_PEER_GUARANTEE
+     - RO
+     - 0x0
+     - Guaranteed claim of the secondary from its last report.
+   * - 0x0CC
+     - D2D_PEER_DEMAND
+     - [23:0] D2D_PEER_DEMAND
+     - RO
+     - 0x0
+     - Demand (total claim) of the secondary from its last report.
+   * - 0x0D0
+     - D2D_STATUS
+     - [1:0] ROLE, [2] LINK_UP, [3] PEER_VALID, [4] GRANT_OUTSTANDING,
+       [5] OVERSUB
+     - RO
+     - 0x0
+     - Live exchange status. ROLE is the role in force, LINK_UP the
+       sideband link-up, PEER_VALID the peer-claims-valid flag of the
+       primary, and OVERSUB is 1 while the two dies' guaranteed claims do
+       not fit in the socket limit.
+
+Words 0x0A0 to 0x0D0 hold the registers of the die-to-die budget exchange.
+Word 0x09C between them and the release stagger is unmapped. Like every
+global register except ID they are reached by management only, so a
+partition's read or write of any of them returns SLVERR. The read-only words
+show the state of the exchange unit and read 0 after reset. The chapter
+Die-to-die budget exchange describes how the exchange uses each value.
 
 Domain block
 ~~~~~~~~~~~~
@@ -680,8 +785,18 @@ The telemetry counter indices are:
      - Prediction events of domain d (its prediction level left 0)
    * - 120 + d
      - Cycles in which domain d was at a prediction level above 0
+   * - 128
+     - Grants sent by the exchange
+   * - 129
+     - Grants the exchange sent again after the resend interval
+   * - 130
+     - Reports the exchange received
+   * - 131
+     - Cycles with the sideband link down while the exchange role is active
    * - Indices of absent cores and domains
      - Read as zero
+
+Indices 132 to 255 (0x0E10 to 0x0FFC) are unmapped.
 
 Partition page
 ~~~~~~~~~~~~~~
@@ -805,12 +920,19 @@ OR of the status bits enabled in IRQ_EN.
      - Core mapped to a partition that is not in use
    * - 9
      - Regulator or clock handshake timeout
+   * - 10
+     - Link lost while the exchange role is active
+   * - 11
+     - Peer silent for D2D_SILENT_COUNT resends of one grant
+   * - 12
+     - Guaranteed claims of the two dies above the socket limit
 
 Shadowed registers
 ------------------
 
 MODE (PRED_EN included), WINDOW_CYCLES, PERIOD_WINDOWS, BUCKET_WINDOWS,
-SOCKET_LIMIT, KP, KI, GAIN_SHIFT, CORE_MAP and the partition registers
+SOCKET_LIMIT, KP, KI, GAIN_SHIFT, CORE_MAP, the exchange registers D2D_ROLE,
+D2D_WEIGHTS, D2D_PEER_RESERVE and D2D_GRANT_STEP, and the partition registers
 DEMAND, WEIGHT, GUARANTEE, CAP and RANK have a pending and an active copy. A
 write changes the pending copy, and a read returns the pending copy. The
 active copy is the one the other units use.
@@ -821,7 +943,9 @@ from the cycle after the strobe. A write whose state change falls in the
 cycle of the strobe (cycle 2 of the write) updates the pending copy after the
 load, so it takes effect at the following boundary. Every register that is
 not shadowed takes effect from cycle 3 of its write, when its consumer next
-uses it, except VF_MIN, which takes effect at the next DVFS enable.
+uses it, except VF_MIN, which takes effect at the next DVFS enable. So
+D2D_UNCAPPED_DRAW applies to the next report, and D2D_RESEND_INTERVAL and
+D2D_SILENT_COUNT to the next resend count.
 
 The three timebase registers load as a group and may wait one extra period.
 A write to any of them starts the computation of the reciprocal of the pending
@@ -905,6 +1029,16 @@ Collisions
        changes.
    * - Status set and write-one-to-clear of the same bit in one cycle
      - The bit stays set.
+   * - Write to D2D_ROLE or D2D_WEIGHTS in the cycle of a period boundary
+     - As for every shadowed register, the new value becomes active at the
+       following boundary.
+   * - D2D_ROLE written while CTRL.CAP_EN is 0, then CTRL.CAP_EN set before
+       the next boundary
+     - The CTRL write is refused with SLVERR, so a role always comes into
+       force with capping disabled. Set CAP_EN after the boundary. The check
+       compares the pending role with the role in force in the cycle the
+       CTRL write changes state, so a CTRL write in the boundary cycle itself
+       is still refused.
    * - AW before W, W before AW, or both together
      - The same result. The write completes after the later of the two.
    * - Read and write in flight at the same time, to different registers

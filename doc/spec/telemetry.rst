@@ -3,8 +3,8 @@ Telemetry and interrupts
 
 kpc_telem keeps the figures that management firmware reads to bill and to
 monitor the die: a 48-bit energy accumulator per partition, residency, droop and
-prediction counters per core and per domain, and the interrupt status with its level
-interrupt line.
+prediction counters per core and per domain, counters of the die-to-die budget
+exchange, and the interrupt status with its level interrupt line.
 
 Cycle numbers follow the convention of the power estimation chapter. An input
 in cycle t is sampled at the end of cycle t, and a registered result appears
@@ -29,6 +29,7 @@ dom_therm_i  in    logic [NumDomains]        Domain under a thermal warn or floo
 peak_thr_i   in    logic [NumDomains]        Domain peak-throttled
 pred_evt_i   in    logic [NumDomains]        Pulse when a domain's prediction level leaves 0
 pred_level_i in    level_t [NumDomains]      Prediction level of each domain
+d2d_evt_i    in    d2d_evt_t                 Exchange events from kpc_d2d
 irq_cause_i  in    irq_vec_t                 Interrupt causes, levels or pulses
 irq_clear_i  in    irq_vec_t                 Write-one-to-clear pulses
 cnt_req_i    in    cnt_req_t                 Counter read request (valid, index)
@@ -56,7 +57,7 @@ window. The accumulators wrap and are 0 after reset.
 Residency and droop counters
 ----------------------------
 
-The unit keeps 128 counters of 32 bits. They count cycles or events as listed
+The unit keeps 132 counters of 32 bits. They count cycles or events as listed
 below and wrap at 2^32.
 
 =============== ================================ ===========================================
@@ -69,16 +70,24 @@ c               Core c stretched cycles          cycles with stretch_i[c] != 0
 104 + d         Domain d peak-throttle cycles    cycles with peak_thr_i[d] high
 112 + d         Domain d prediction events       cycles with pred_evt_i[d] high
 120 + d         Domain d prediction cycles       cycles with pred_level_i[d] != 0
+128             Grants sent                      cycles with d2d_evt_i.grant_sent high
+129             Grant resends                    cycles with d2d_evt_i.resend high
+130             Reports received                 cycles with d2d_evt_i.report_rx high
+131             Link-down cycles                 cycles with d2d_evt_i.link_down high
 =============== ================================ ===========================================
+
+kpc_d2d raises link_down in every cycle in which the link is down and its role
+is primary or secondary, so a standalone die leaves counters 128 to 131 at 0.
 
 Indices of cores and domains that the configuration does not have read 0.
 
 Counting happens in two steps. Each counter has a 16-bit window counter that
 counts input cycles, and at every window strobe the window counters are added
 into the 32-bit counters through one shared adder. The 32-bit counters sit in a
-32-word by 128-bit array, four counters to a word (index i is word i/4, lane
-i mod 4). The array is placed as two 128-word by 64-bit single-port RAM
-macros side by side, of which the lower 32 words are used. The macros have
+64-word by 128-bit array, four counters to a word (index i is word i/4, lane
+i mod 4), of which the lower 33 words hold counters. The array is placed as
+two 128-word by 64-bit single-port RAM macros side by side, of which the lower
+64 words are used. The macros have
 no write mask and give valid read data only in the cycle after a read, so
 the update reads a whole word, adds into a copy of it and writes the whole
 word back, and a counter read takes its lane in the cycle after the array
@@ -89,7 +98,7 @@ window strobe in cycle w empties counter i's window counter in cycle w+2+i, so
 counter i receives exactly the input cycles t with w' + i < t <= w + i, where w'
 is the previous window strobe. Every input cycle is counted exactly once. The
 new value of word k (counters 4k to 4k+3) is written to the array in cycle
-w+6+4k, and the update ends with word 31 in cycle w+130. The shortest allowed
+w+6+4k, and the update ends with word 32 in cycle w+134. The shortest allowed
 window (200 cycles) leaves room for the update, because the next strobe comes
 in cycle w+200 at the earliest.
 
@@ -148,7 +157,15 @@ Bit          Cause
 7            Allocation oversubscription
 8            Core mapped to a partition not in use
 9            Handshake timeout
+10           Link lost while the exchange role is active
+11           Peer silent for the programmed number of resends
+12           Socket oversubscription of the guaranteed claims
 ============ ============================================
+
+Causes 0 to 9 come from irq_cause_i. Causes 10 to 12 come from
+d2d_evt_i.link_lost, d2d_evt_i.silent and d2d_evt_i.oversub, ORed with the
+same bits of irq_cause_i, and follow the same rule. A standalone die never
+raises them.
 
 Collisions
 ----------
@@ -168,7 +185,7 @@ Reset
 -----
 
 Reset clears the energy accumulators, the window counters, the interrupt
-status and irq_o. The counter array is cleared in the 32 cycles after reset
+status and irq_o. The counter array is cleared in the 64 cycles after reset
 ends, one word per cycle, and reads in that time return 0. Requests while
 reset is asserted get no response. The first window strobe comes at least 200
 cycles after reset, so in normal operation no update meets the clear.

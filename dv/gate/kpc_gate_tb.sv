@@ -22,6 +22,9 @@ module kpc_gate_tb;
   localparam int TempW = 12;
   localparam int PwrW = 24;
   localparam int CurW = 16;
+  localparam int D2dMsgW = 1 + 2 + 3 * PwrW;
+  localparam int D2dTxReqW = 1 + D2dMsgW;
+  localparam int D2dRxW = 2 + D2dMsgW;
 
   typedef struct packed {
     logic [15:0] addr;
@@ -124,6 +127,9 @@ module kpc_gate_tb;
   axi_req_t                         axi_req;
   axi_rsp_t                         axi_rsp;
   logic                             irq;
+  logic     [        D2dTxReqW-1:0] d2d_tx_req;
+  logic                             d2d_tx_ready;
+  logic     [           D2dRxW-1:0] d2d_rx;
 
   kpc_top_pnr u_dut (
       .clk_i           (clk),
@@ -140,7 +146,10 @@ module kpc_gate_tb;
       .plat_cur_limit_i(plat_cur_limit),
       .axi_req_i       (axi_req),
       .axi_rsp_o       (axi_rsp),
-      .irq_o           (irq)
+      .irq_o           (irq),
+      .d2d_tx_req_o    (d2d_tx_req),
+      .d2d_tx_rsp_i    (d2d_tx_ready),
+      .d2d_rx_i        (d2d_rx)
   );
 
   // Clock, 400 MHz
@@ -181,7 +190,7 @@ module kpc_gate_tb;
   // Control outputs, gathered for the X check
   logic [NumDomains-1:0] vr_req_bit;
   logic [NumDomains-1:0] cg_req_bit;
-  logic [NumCores*CoreOutW+2*NumDomains+5:0] control;
+  logic [NumCores*CoreOutW+2*NumDomains+6:0] control;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_dom
     assign vr_req_bit[d] = vr_req[d*VrReqW+VrReqW-1];
@@ -197,7 +206,8 @@ module kpc_gate_tb;
     axi_rsp.b_valid,
     axi_rsp.ar_ready,
     axi_rsp.r_valid,
-    irq
+    irq,
+    d2d_tx_req[D2dTxReqW-1]
   };
 
   function automatic void report_x();
@@ -215,6 +225,7 @@ module kpc_gate_tb;
     $display("gate:   axi aw_ready %b w_ready %b b_valid %b ar_ready %b r_valid %b irq %b",
              axi_rsp.aw_ready, axi_rsp.w_ready, axi_rsp.b_valid, axi_rsp.ar_ready, axi_rsp.r_valid,
              irq);
+    $display("gate:   sideband transmit valid %b", d2d_tx_req[D2dTxReqW-1]);
   endfunction
 
   // Fail on any unknown control output after reset
@@ -225,6 +236,19 @@ module kpc_gate_tb;
         report_x();
       end
       x_cycles++;
+    end
+  end
+
+  // Fail on a sideband message, the link is down for the whole run
+  int tx_cycles;
+
+  always @(negedge clk) begin
+    if (d2d_tx_req[D2dTxReqW-1] === 1'b1) begin
+      if (tx_cycles == 0) begin
+        $display("gate: ERROR sideband transmit valid in cycle %0d with the link down", cycle);
+        errors++;
+      end
+      tx_cycles++;
     end
   end
 
@@ -648,6 +672,7 @@ module kpc_gate_tb;
     watchdog_cycles = throttle ? WatchdogThrottle : smoke ? WatchdogSmoke : WatchdogReset;
     errors = 0;
     x_cycles = 0;
+    tx_cycles = 0;
     checking_x = 0;
     cycle = 0;
 
@@ -660,6 +685,9 @@ module kpc_gate_tb;
     plat_pwr_limit = '1;
     plat_cur_limit = '1;
     axi_req = '0;
+    // Standalone die: the sideband takes every message and the link stays down
+    d2d_tx_ready = 1'b1;
+    d2d_rx = '0;
 
     $display("gate: reset for %0d cycles from unknown state", ResetCycles);
     repeat (ResetCycles) @(posedge clk);

@@ -262,7 +262,8 @@ register_rows("Partition page", "Offset", "PART_", blocks["PART"]["BASE"], "p")
 # Interrupt bits, matched to the causes by keyword
 IRQ_WORDS = {"WARN": "warn", "TRIP": "trip", "FAULT": "Faulted", "PROCHOT": "PROCHOT",
              "PEAK": "Peak", "SUSTAINED": "Sustained", "OVERRUN": "overrun",
-             "OVERSUB": "oversubscription", "MAP_ERROR": "not in use", "TIMEOUT": "timeout"}
+             "OVERSUB": "oversubscription", "MAP_ERROR": "not in use", "TIMEOUT": "timeout",
+             "LINK_LOST": "Link lost", "SILENT": "Peer silent", "SOCK_OVERSUB": "Guaranteed claims"}
 irq_rows = by_section["Interrupt status bits"][0]
 for row in irq_rows[1:]:
     if len(row) != 2 or not row[0].isdigit():
@@ -283,7 +284,7 @@ for m in re.finditer(r"^#define\s+(KPC_\w+)(\([^)]*\))?", header_text, re.M):
 
 # Macros that carry no register address, field or block, named by prefix
 NOT_MAP = ("KPC_REGS_H", "KPC_BIT", "KPC_FIELD", "KPC_REQ_", "KPC_NUM_", "KPC_POLICY_",
-           "KPC_ACTION_", "KPC_CNT_", "KPC_IRQ_ALL", "KPC_DOM_BASE", "KPC_PART_BASE",
+           "KPC_ACTION_", "KPC_ROLE_", "KPC_CNT_", "KPC_IRQ_ALL", "KPC_DOM_BASE", "KPC_PART_BASE",
            "KPC_WINDOW_CYCLES_MIN", "KPC_PERIOD_CYCLES_MIN", "KPC_SUST_WINDOW_MIN",
            "KPC_SUST_WINDOW_MAX", "KPC_ID_VALUE")
 

@@ -69,8 +69,8 @@ class kpc_reg_table;
     add("STUCK", RegStuck, AccRW, 32'h08000010, 32'hFFFF00FF);
     add("PEAK_HYST", RegPeakHyst, AccRW, 32'h40, 32'hFFFF);
     add("SUST_WINDOW", RegSustWindow, AccRW, 16, 32'h7F, 0, -1, 0, 0, 1);
-    add("IRQ_STATUS", RegIrqStatus, AccW1C, 0, 32'h3FF, 0, -1, 0, 1);
-    add("IRQ_EN", RegIrqEn, AccRW, 0, 32'h3FF);
+    add("IRQ_STATUS", RegIrqStatus, AccW1C, 0, 32'h1FFF, 0, -1, 0, 1);
+    add("IRQ_EN", RegIrqEn, AccRW, 0, 32'h1FFF);
     add("SOCKET_PWR", RegSocketPwr, AccRO, 0, '0, 0, -1, 0, 1);
     add("SENSOR_WARN", RegSensorWarn, AccRO, 0, '0, 0, -1, 0, 1);
     add("SENSOR_TRIP", RegSensorTrip, AccRO, 0, '0, 0, -1, 0, 1);
@@ -80,6 +80,21 @@ class kpc_reg_table;
     add("PRED_MASK", RegPredMask, AccRW, 16, 32'hFF);
     add("PRED_DISP", RegPredDisp, AccRW, 32'h08AC, 32'h0FFF);
     add("RELEASE_STAGGER", RegReleaseStagger, AccRW, 64, 32'hFFFF);
+
+    // Exchange registers. D2D_ROLE refuses the value 3 and every write while CTRL.CAP_EN is 1.
+    add("D2D_ROLE", RegD2dRole, AccRW, 0, 32'h3, 1, -1, 0, 0, 1);
+    add("D2D_WEIGHTS", RegD2dWeights, AccRW, 32'h0101, 32'hFFFF, 1);
+    add("D2D_PEER_RESERVE", RegD2dPeerReserve, AccRW, 32'hFFFFFF, 32'hFFFFFF, 1);
+    add("D2D_UNCAPPED_DRAW", RegD2dUncappedDraw, AccRW, 32'hFFFFFF, 32'hFFFFFF);
+    add("D2D_GRANT_STEP", RegD2dGrantStep, AccRW, 1024, 32'hFFFFFF, 1);
+    add("D2D_RESEND_INTERVAL", RegD2dResendInterval, AccRW, 4000, 32'hFFFF);
+    add("D2D_SILENT_COUNT", RegD2dSilentCount, AccRW, 8, 32'hFF);
+    add("D2D_RESERVATION", RegD2dReservation, AccRO, 0, '0, 0, -1, 0, 1);
+    add("D2D_HOLDING", RegD2dHolding, AccRO, 0, '0, 0, -1, 0, 1);
+    add("D2D_GRANT", RegD2dGrant, AccRO, 0, '0, 0, -1, 0, 1);
+    add("D2D_PEER_GUARANTEE", RegD2dPeerGuarantee, AccRO, 0, '0, 0, -1, 0, 1);
+    add("D2D_PEER_DEMAND", RegD2dPeerDemand, AccRO, 0, '0, 0, -1, 0, 1);
+    add("D2D_STATUS", RegD2dStatus, AccRO, 0, '0, 0, -1, 0, 1);
 
     // Domain blocks
     for (int d = 0; d < MaxDomains; d++) begin

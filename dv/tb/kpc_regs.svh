@@ -41,6 +41,35 @@ localparam logic [15:0] RegPredMask        = 16'h0090;
 localparam logic [15:0] RegPredDisp        = 16'h0094;
 localparam logic [15:0] RegReleaseStagger  = 16'h0098;
 
+// Exchange registers of the global block
+localparam logic [15:0] RegD2dRole            = 16'h00A0;
+localparam logic [15:0] RegD2dWeights         = 16'h00A4;
+localparam logic [15:0] RegD2dPeerReserve     = 16'h00A8;
+localparam logic [15:0] RegD2dUncappedDraw    = 16'h00AC;
+localparam logic [15:0] RegD2dGrantStep       = 16'h00B0;
+localparam logic [15:0] RegD2dResendInterval  = 16'h00B4;
+localparam logic [15:0] RegD2dSilentCount     = 16'h00B8;
+localparam logic [15:0] RegD2dReservation     = 16'h00BC;
+localparam logic [15:0] RegD2dHolding         = 16'h00C0;
+localparam logic [15:0] RegD2dGrant           = 16'h00C4;
+localparam logic [15:0] RegD2dPeerGuarantee   = 16'h00C8;
+localparam logic [15:0] RegD2dPeerDemand      = 16'h00CC;
+localparam logic [15:0] RegD2dStatus          = 16'h00D0;
+
+// D2D_ROLE values, D2D_WEIGHTS, D2D_GRANT and D2D_STATUS fields
+localparam int unsigned D2dRoleStandalone        = 0;
+localparam int unsigned D2dRolePrimary           = 1;
+localparam int unsigned D2dRoleSecondary         = 2;
+localparam int unsigned D2dWeightPrimary         = 0;
+localparam int unsigned D2dWeightSecondary       = 8;
+localparam int unsigned D2dGrantTag              = 24;
+localparam int unsigned D2dGrantOutstanding      = 31;
+localparam int unsigned D2dStatusRole            = 0;
+localparam int unsigned D2dStatusLinkUp          = 2;
+localparam int unsigned D2dStatusPeerValid       = 3;
+localparam int unsigned D2dStatusOutstanding     = 4;
+localparam int unsigned D2dStatusOversub         = 5;
+
 // CTRL fields
 localparam int unsigned CtrlDroopEn = 0;
 localparam int unsigned CtrlCapEn   = 1;
@@ -113,6 +142,11 @@ localparam int unsigned CntThermDom = 96;
 localparam int unsigned CntPeakDom  = 104;
 localparam int unsigned CntPredEvt  = 112;
 localparam int unsigned CntPredDom  = 120;
+localparam int unsigned CntGrantSent = 128;
+localparam int unsigned CntResend    = 129;
+localparam int unsigned CntReportRx  = 130;
+localparam int unsigned CntLinkDown  = 131;
+localparam int unsigned CntCount     = 132;
 
 // ID register value
 localparam logic [31:0] KpcIdValue = 32'h4B50_4301;

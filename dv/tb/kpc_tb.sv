@@ -34,8 +34,15 @@ module kpc_tb;
       .plat_cur_limit_i(tif.plat_cur_limit),
       .axi_req_i       (tif.axi_req),
       .axi_rsp_o       (tif.axi_rsp),
-      .irq_o           (tif.irq)
+      .irq_o           (tif.irq),
+      .d2d_tx_req_o    (tif.d2d_tx_req),
+      .d2d_tx_rsp_i    (tif.d2d_tx_rsp),
+      .d2d_rx_i        (tif.d2d_rx)
   );
+
+  // Standalone die: the sideband takes every message and the link stays down
+  assign tif.d2d_tx_rsp = '{ready: 1'b1};
+  assign tif.d2d_rx     = '{link_up: 1'b0, valid: 1'b0, msg: '0};
 
   kpc_env env;
   kpc_test_base test;

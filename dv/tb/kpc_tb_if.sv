@@ -20,6 +20,9 @@ interface kpc_tb_if
   axi_lite_req_t                          axi_req;
   axi_lite_rsp_t                          axi_rsp;
   logic                                   irq;
+  d2d_tx_req_t                            d2d_tx_req;
+  d2d_tx_rsp_t                            d2d_tx_rsp;
+  d2d_rx_t                                d2d_rx;
 
   // Cycle count, advanced at every rising edge
   longint unsigned                        cycle;

@@ -1,8 +1,11 @@
-// Every interrupt cause set, cleared while present and cleared after it goes
+// Every interrupt cause of one die set, cleared while present and cleared after it goes
 
 class cov_irq_causes extends slow_test_base;
-  int unsigned set_bound[IrqCount] = '{2000, 2000, 2000, 500, 3000, 8000, 2000, 12000, 12000, 3000};
-  int unsigned clear_bound[IrqCount] = '{2000, 2000, 2000, 500, 6000, 8000, 2000, 12000, 12000, 3000};
+  // Causes a standalone die can raise, the exchange causes follow them
+  localparam int unsigned DieCauses = IrqLinkLost;
+
+  int unsigned set_bound[DieCauses] = '{2000, 2000, 2000, 500, 3000, 8000, 2000, 12000, 12000, 3000};
+  int unsigned clear_bound[DieCauses] = '{2000, 2000, 2000, 500, 6000, 8000, 2000, 12000, 12000, 3000};
 
   function new(kpc_env env);
     super.new(env, "cov_irq_causes");
@@ -73,7 +76,7 @@ class cov_irq_causes extends slow_test_base;
 
   virtual task run();
     logic [31:0] v;
-    int unsigned order[IrqCount] = '{IrqTimeout, IrqWarn, IrqTrip, IrqFault, IrqProchot, IrqPeak, IrqSustained,
+    int unsigned order[DieCauses] = '{IrqTimeout, IrqWarn, IrqTrip, IrqFault, IrqProchot, IrqPeak, IrqSustained,
                                      IrqOverrun, IrqOversub, IrqMapError};
     progress("reset, 200-cycle windows, 20-window periods, 2-window buckets, eight partitions");
     start();
@@ -125,10 +128,15 @@ class cov_irq_causes extends slow_test_base;
 
       // Clear what the step raised on the side and let the domains settle
       env.wait_cycles(3000);
+      rd(RegIrqStatus, v);
+      check(v[IrqCount-1:DieCauses] == 0, $sformatf("IRQ_STATUS 0x%04h with an exchange cause on a standalone die", v));
       wr(RegIrqStatus, (1 << IrqCount) - 1);
     end
     rd(RegIrqStatus, v);
     check(v[IrqCount-1:0] == 0, $sformatf("IRQ_STATUS 0x%03h at the end with no cause present", v));
+    rd(RegIrqEn, v);
+    check(v[IrqCount-1:DieCauses] == '1, $sformatf("IRQ_EN 0x%04h without every exchange cause enabled", v));
+    progress("exchange causes 10 to 12 stayed clear on a standalone die with the link down");
     check(!env.vif.irq, "irq high at the end with a clear status");
   endtask
 endclass

@@ -53,6 +53,7 @@ class kpc_reg_test extends kpc_test_base;
       end
       "SUST_WINDOW": v = $urandom_range(1, 64);
       "DISPATCH_LEVELS": v[3:0] = 4'($urandom_range(1, 15));
+      "D2D_ROLE": v = $urandom_range(D2dRoleStandalone, D2dRoleSecondary);
       default: if (r.name.substr(0, 5) == "VF_MIN") v = 0;
     endcase
     return v;
@@ -83,9 +84,9 @@ class kpc_reg_test extends kpc_test_base;
 
   // Unmapped addresses and ignored address bits
   task automatic check_unmapped();
-    logic [15:0] addrs[$] = '{16'h009C, 16'h00FC, 16'h0180, 16'h01FC, 16'h0640, 16'h06FC,
-                              16'h0E00, 16'h1000, 16'h7FFC, 16'h8028, 16'h8FFC, 16'hF028, 16'hFFFC,
-                              16'h4000};
+    logic [15:0] addrs[$] = '{16'h009C, 16'h00D4, 16'h00FC, 16'h0180, 16'h01FC, 16'h0640, 16'h06FC,
+                              16'h0E10, 16'h0FFC, 16'h1000, 16'h7FFC, 16'h8028, 16'h8FFC, 16'hF028,
+                              16'hFFFC, 16'h4000};
     logic [31:0] data;
     progress("unmapped addresses");
     foreach (addrs[i]) begin
