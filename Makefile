@@ -26,7 +26,7 @@ VERILATOR_SIM_FLAGS += -F $(COV_F)
 endif
 export COVERAGE
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-netlists pnr-full gate gate-smoke gate-throttle formal mutants test test-header test-unit test-ref test-top test-models tb tb-plain coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-netlists pnr-full gate gate-smoke gate-throttle formal model mutants test test-header test-unit test-ref test-top test-models tb tb-plain coverage coverage-report clean
 
 all: lint test elab
 
@@ -133,6 +133,10 @@ coverage-report:
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 	bash dv/formal/sim/run.sh $(BUILD)/formal/sim
+
+## model: Murphi model of the die-to-die budget exchange, outside CI
+model:
+	bash dv/model/run.sh $(BUILD)/model
 
 ## mutants: each row of dv/mutants/mutants.tsv on its own copy, against its catching test
 mutants:
