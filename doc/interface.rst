@@ -265,6 +265,8 @@ Number formats
 
 .. include:: spec/allocation.rst
 
+.. include:: spec/exchange.rst
+
 .. include:: spec/pi.rst
 
 .. include:: spec/dvfs.rst
