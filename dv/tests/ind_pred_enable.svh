@@ -48,10 +48,12 @@ class ind_pred_enable extends ind_pred_base;
     ramp_interval = 8;
     pred_setup(1'b0, 1'b0, 2, 28, 31);
 
-    // Droop release steps in consecutive cycles and a droop limit of 0 at level 3, so that in the
-    // both action the first dispatch rise meets the second stretch fall. A stretched core uses
-    // fewer slots than its limit, so only a limit of 0 is used to the full under stretch.
+    // Droop release steps in consecutive cycles (hold time 1, release stagger off) and a droop
+    // limit of 0 at level 3, so that in the both action the first dispatch rise meets the second
+    // stretch fall. A stretched core uses fewer slots than its limit, so only a limit of 0 is used
+    // to the full under stretch.
     for (int d = 0; d < int'(MaxDomains); d++) wr(dom_addr(d, DomHoldTime), 1);
+    wr(RegReleaseStagger, 0);
     wr(RegDroopDisp, 32'h0000_08CF);
     b = next_boundary(env.vif.cycle + 300);
 
