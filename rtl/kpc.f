@@ -32,5 +32,6 @@ rtl/kpc_alloc.sv
 rtl/kpc_pi.sv
 rtl/kpc_dvfs_fsm.sv
 rtl/kpc_dvfs_seq.sv
+rtl/kpc_d2d.sv
 rtl/kpc_telem.sv
 rtl/kpc_top.sv

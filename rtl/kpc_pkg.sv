@@ -254,6 +254,9 @@ package kpc_pkg;
   localparam int unsigned DieWeightW = 8;
   localparam int unsigned SilentCountW = 8;
 
+  // A cut starts only this many cycles or more before the next period strobe
+  localparam int unsigned CutGuardCycles = 2048;
+
   typedef logic [D2dTagW-1:0] d2d_tag_t;
   typedef logic [DieWeightW-1:0] die_weight_t;
   typedef logic [SilentCountW-1:0] silent_count_t;

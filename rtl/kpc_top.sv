@@ -385,16 +385,31 @@ module kpc_top
       .claim_total_o   (claim_total)
   );
 
-  // Hold the exchange off, a standalone die, until kpc_d2d drives these nets
-  assign die_limit    = '1;
-  assign cut          = 1'b0;
-  assign d2d_status   = '0;
-  assign d2d_evt      = '0;
-  assign d2d_tx_req_o = '0;
-
-  // Keep lint quiet on the nets kpc_d2d will take
-  logic unused_d2d;
-  assign unused_d2d = ^{d2d_regs, cut_done, claim_guar, claim_total, d2d_tx_rsp_i, d2d_rx_i};
+  kpc_d2d #(
+      .Cfg     (Cfg),
+      .tx_req_t(d2d_tx_req_t),
+      .tx_rsp_t(d2d_tx_rsp_t),
+      .rx_t    (d2d_rx_t)
+  ) u_d2d (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .tick_i          (tick),
+      .glob_i          (glob),
+      .regs_i          (d2d_regs),
+      .plat_pwr_limit_i(plat_pwr_limit_i),
+      .die_limit_o     (die_limit),
+      .cut_o           (cut),
+      .alloc_busy_i    (alloc_busy),
+      .alloc_done_i    (alloc_done),
+      .cut_done_i      (cut_done),
+      .claim_guar_i    (claim_guar),
+      .claim_total_i   (claim_total),
+      .tx_req_o        (d2d_tx_req_o),
+      .tx_rsp_i        (d2d_tx_rsp_i),
+      .rx_i            (d2d_rx_i),
+      .status_o        (d2d_status),
+      .evt_o           (d2d_evt)
+  );
 
   kpc_pi #(
       .Cfg(Cfg)
@@ -516,7 +531,7 @@ module kpc_top
   end
 
   a_d2d_quiet :
-  assert property (@(posedge clk_i) !(rst_n && d2d_live_q && d2d_rx_i.link_up) |->
+  assert property (@(posedge clk_i) !(d2d_live_q && d2d_rx_i.link_up) |->
       !d2d_tx_req_o.valid);
 `endif
 
