@@ -32,6 +32,9 @@ rtl/kpc_alloc.sv
 rtl/kpc_pi.sv
 rtl/kpc_dvfs_fsm.sv
 rtl/kpc_dvfs_seq.sv
+rtl/kpc_d2d_split.sv
+rtl/kpc_d2d_pri.sv
+rtl/kpc_d2d_sec.sv
 rtl/kpc_d2d.sv
 rtl/kpc_telem.sv
 rtl/kpc_top.sv

@@ -45,7 +45,12 @@ otherwise), and it takes effect at the next period boundary.
        latest grant it has taken, and sends reports.
 
 When a role becomes active, the primary sets R to D2D_PEER_RESERVE and clears
-its peer-claims-valid flag, and the secondary sends a report.
+its peer-claims-valid flag, and the secondary sends a report. A die that
+leaves the primary role drops its R, split, grant and tag counter. A die that
+leaves the secondary role keeps its latest grant and tag, which only a reset
+clears. A standalone die reads 0 in every exchange status field except
+D2D_STATUS.ROLE and LINK_UP, and a secondary shows only its latest grant, its
+tag and the holding it would report.
 
 The split
 ---------
@@ -55,7 +60,8 @@ claim is the sum of the guarantees of its partitions in use plus the
 reservations its allocator makes first (idle leakage and cores outside the
 partitions in use), whatever the partitions demand. Each die's demand is its
 allocator's total claim. The primary takes its own claims from kpc_alloc at
-each of its publishes and the secondary's from the latest report.
+each of its publishes and the secondary's from the latest report. Until its
+first publish after its role became active, its own claims count as 0.
 
 #. Each die receives its guaranteed claim. If the two guaranteed claims do not
    fit in S, both are cut by a common fraction and the socket
@@ -90,7 +96,14 @@ S - R and R covers every grant.
 The primary records, for each of its allocations, the R it read at the
 boundary. The reservation in force is the least of the R read by the
 allocation whose budgets are published and the R read by the allocation that
-is running, if one is. A grant is sent under these rules.
+is running, if one is. Budgets published before the role became active
+reserved nothing for the peer, so the reservation in force is 0 until the
+first allocation in the primary role publishes.
+
+The grant decision is taken in the cycle after the split finishes, with R and
+the reservation in force as they stand in that cycle. A grant that waits is
+decided again in every later cycle, until it is sent or a report, a change of
+S or a newer split result replaces it. A grant is sent under these rules.
 
 .. list-table::
    :header-rows: 1
@@ -122,24 +135,31 @@ report can acknowledge only the grant it names. Without it, four grants that
 supersede one another would reuse a tag, and a report sent before the fourth
 could acknowledge it.
 
-The outstanding grant is resent every D2D_RESEND_INTERVAL cycles until it is
-acknowledged. The resend timer restarts whenever a new grant is sent. The
-primary counts resends of one grant since the last report it received, and at
-D2D_SILENT_COUNT it raises the silent-peer interrupt cause.
+The outstanding grant is resent D2D_RESEND_INTERVAL cycles after it was sent
+and again every D2D_RESEND_INTERVAL cycles until it is acknowledged. The
+resend timer restarts whenever a new grant is sent, and it reads
+D2D_RESEND_INTERVAL at each send and resend, so a write applies from the next
+count. The primary counts resends
+of one grant since the last report it received, and when the count reaches
+D2D_SILENT_COUNT it raises the silent-peer interrupt cause once. A
+D2D_SILENT_COUNT of 0 never raises it.
 
 Reports
 -------
 
 A report carries the tag of the latest grant the secondary received (0 after
 its reset), its holding, its guaranteed claim and its demand. The claims are
-those of its latest publish.
+those of its latest publish. A report that leaves in the cycle of a publish
+still carries the holding and claims from before that publish, and the
+publish queues the next report.
 
 The holding is the largest of the grant behind its published budgets, the
 grant that its running allocation read and the latest grant received. While
 the secondary is not bounded by its budgets, it reports the larger of its
 holding and D2D_UNCAPPED_DRAW instead. It is not bounded while its capping is
-disabled, and from its reset or a capping enable until its first allocation
-with capping enabled has published. Such a report never acknowledges a grant
+disabled, and from its reset, its role activation or a capping enable until
+an allocation or cut that started after that event publishes with capping
+still enabled. Such a report never acknowledges a grant
 below the uncapped-draw bound, so the primary keeps that bound reserved.
 
 The secondary queues a report on each of these events.
@@ -211,25 +231,33 @@ The secondary keeps the value and tag of the latest grant received, and takes
 every grant it receives, a repeated one included. A standalone die ignores
 grants.
 
-* A grant at or above its limit in force (the larger of the grant behind its
-  published budgets and the grant its running allocation read) is taken at the
-  next boundary, which reads the latest grant. It also cancels a cut that has
-  not started.
-* A grant below the limit in force requests a cut, an extra allocator run that
-  reads the latest grant and the claims of the last boundary. The cut starts
-  when the allocator is idle and at least 2,000 cycles remain before the next
-  boundary. Otherwise the next boundary takes the grant, so no boundary meets
-  a busy allocator. A grant that arrives while an allocation runs is compared
-  with the limit that allocation read, and its cut starts after the publish.
-* While capping is disabled no allocation or cut runs. The first boundary
-  after capping is enabled reads the latest grant.
+* A grant is compared with the grant that its newest allocation read. That is
+  the running allocation's grant while one runs, and otherwise the grant
+  behind its published budgets. In the cycle in which a boundary or a cut
+  starts, it is the grant that the new run reads.
+* A grant at or above that value is taken at the next boundary, which reads
+  the latest grant. It also cancels a cut that has not started.
+* A lower grant requests a cut, an extra allocator run that reads the latest
+  grant and the claims of the last boundary. The cut starts in the first
+  cycle in which capping is enabled, the allocator is idle, no period strobe
+  is high, a boundary allocation has published since the last period strobe
+  and at least 2,048 cycles remain before the next period strobe. A period
+  lasts WINDOW_CYCLES x PERIOD_WINDOWS cycles of the active copies. Otherwise
+  the next boundary takes the grant, so no boundary meets a busy allocator.
+  The cut of a grant that arrives while an allocation runs starts after the
+  publish at the earliest.
+* While capping is disabled no allocation or cut runs, and a capping enable
+  or disable drops a cut that has not started. The first boundary after
+  capping is enabled reads the latest grant.
 * After its reset the secondary's grants are 0.
 
 Link-down and resets
 --------------------
 
-The block sends nothing and ignores the receive port while link-up is low or
-while it is in reset. A die reset takes the link down at both ends.
+The block sends nothing and ignores the receive port while link-up is low,
+while it is in reset and in the first cycle after its reset. It treats that
+first cycle as link-down, so link-up rises at the earliest in the second
+cycle. A die reset takes the link down at both ends.
 
 At link-down, each die clears its transmit buffer. The primary also freezes
 the split, stops the resend timer, forgets the outstanding grant and any
@@ -267,12 +295,14 @@ is fitted.
 Transmit buffer
 ---------------
 
-Each die keeps at most one grant and one report waiting to be sent. On the
-primary the waiting grant is always the outstanding one, so a new grant
-replaces a waiting copy of the old one, and a resend only sets the waiting
-flag again. On the secondary a new report event sets the waiting flag, and the
-report is built when it leaves. A waiting message leaves in the first cycle in
-which link-up is high and the adapter's ready is high.
+Each die keeps at most one grant and one report waiting to be sent. A grant
+is sent, and counted as sent, in the cycle the primary decides it. It waits
+in the buffer from the next cycle. On the primary the waiting grant is always
+the outstanding one, so a new grant replaces a waiting copy of the old one,
+and a resend only sets the waiting flag again. On the secondary a new report
+event sets the waiting flag, and the report is built when it leaves. A
+waiting message leaves in the first cycle in which link-up is high and the
+adapter's ready is high.
 
 Message format
 --------------
@@ -317,14 +347,17 @@ Timing within a cycle
    * - Event
      - Rule
    * - Boundary on the primary
-     - kpc_alloc reads S - R as R stands at the start of the strobe cycle.
-       A report or raise in that cycle counts from the next boundary
+     - kpc_alloc reads S - R as R stands at the start of the strobe cycle
+       and S stood in the cycle before. A report or raise in that cycle
+       counts from the next boundary. A fall of S in the strobe cycle
+       itself is a fall during the allocation (see below)
    * - Report received in cycle n
      - R and the peer claims change at the end of cycle n. A split running
        in cycle n starts again in cycle n+1
    * - Publish on the primary
      - The reservation in force changes at the end of the publish cycle. A
-       grant waiting for that publish leaves from the next cycle
+       grant waiting for that publish is sent in the next cycle and can
+       leave in the cycle after
    * - Boundary on the secondary
      - The allocation reads the latest grant as it stands at the start of the
        strobe cycle
@@ -351,9 +384,13 @@ Collisions
    * - A grant arrives in the cycle of a secondary publish
      - The publish happens first and the grant is compared with the newly
        published limit. One report covers both
+   * - A grant arrives in the cycle in which a cut starts
+     - The cut reads the previous latest grant, and the new grant is
+       compared with it
    * - A split finishes in the cycle of a primary publish
-     - The grant decision uses the reservation in force before the publish.
-       A grant that this publish allows leaves from the next cycle
+     - The grant decision is taken in the next cycle, after the reservation
+       in force has changed, so a grant that this publish allows is sent
+       then
    * - A report and a resend in one cycle
      - The report is taken first. If it acknowledges the grant, the resend is
        dropped. Otherwise the resend goes out
