@@ -16,7 +16,7 @@ export TMPDIR=${TMPDIR:-/tmp}
 # start first when fewer jobs than units run at a time.
 default_units="kpc_pwr_est kpc_telem kpc_cur_lim_sust kpc_alloc kpc_cfg_tables
   kpc_cur_lim_rail kpc_dvfs_seq kpc_pi kpc_cfg_regs kpc_cfg_read kpc_therm
-  kpc_droop_resp kpc_droop_pred kpc_ramp_lim kpc_droop_fe kpc_cur_lim_sock
+  kpc_d2d kpc_droop_resp kpc_droop_pred kpc_ramp_lim kpc_droop_fe kpc_cur_lim_sock
   kpc_cfg_axi kpc_cfg_decode"
 read -r -a units <<< "$(echo ${KPC_PNR_UNITS:-$default_units})"
 
