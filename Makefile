@@ -58,8 +58,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	bash syn/elab.sh $(RTL_F) $(TOP) $(BUILD)/elab $(MACRO_F)
 
-## test: register header, unit testbenches, the reference model self-test, top-level tests and the model checks
-test: test-header test-unit test-ref test-top test-models
+## test: register header, unit testbenches, the reference model self-test, top-level tests, two-die tests and the model checks
+test: test-header test-unit test-ref test-top test-d2d test-models
 
 ## test-header: gcc builds sw/kpc_regs.h and its values are checked against the register tables
 test-header:
@@ -116,6 +116,25 @@ $(PLAIN_BIN): $(TB_DEPS) $(PLAIN_LIST_DEP)
 
 test-top: $(TB_BIN)
 	bash dv/scripts/run_top_tests.sh $(TB_BIN) dv/tests/top_tests.txt $(BUILD)/top
+
+## tb2, test-d2d: the two-die testbench of the budget exchange, two reduced dies
+## joined by a sideband model, built without coverage, and its tests
+TB2_F    := dv/tb2/kpc_tb2.f
+TB2_OBJ  := $(BUILD)/tb2
+TB2_BIN  := $(TB2_OBJ)/Vkpc_tb2
+TB2_DEPS := $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb2/*.sv dv/tb2/*.svh dv/tests2/*.svh) \
+	$(TB2_F) dv/scripts/verilator_sim.f
+
+.PHONY: tb2 test-d2d
+tb2: $(TB2_BIN)
+
+$(TB2_BIN): $(TB2_DEPS)
+	@mkdir -p $(TB2_OBJ)
+	verilator -f dv/scripts/verilator_sim.f -j $(JOBS) -f $(RTL_F) -f $(MACRO_F) -f $(TB2_F) --top-module kpc_tb2 \
+		-Mdir $(TB2_OBJ) -o Vkpc_tb2
+
+test-d2d: $(TB2_BIN)
+	bash dv/scripts/run_top_tests.sh $(TB2_BIN) dv/tests2/d2d_tests.txt $(BUILD)/d2d
 
 ## test-models: NumPy estimation and SciPy loop checks on the traces of test-top
 test-models:
