@@ -105,7 +105,7 @@ What the model leaves out
 * The split's arithmetic. The environment picks the secondary's share, at
   most S, and the claims in reports are not modelled. The grant step is 0.
 * Time. Windows end on events, not after control periods, and the resend
-  interval, the 2,000-cycle deadline of a cut and the stated convergence times
+  interval, the 2,048-cycle deadline of a cut and the stated convergence times
   are not checked. A resend is made only when no copy of the grant is in
   flight, and a waiting message enters the channel as soon as it has room.
   Loss is taken at the head of the channel, which gives the receiver the same

@@ -70,6 +70,11 @@ first publish after its role became active, its own claims count as 0.
    with the die weights in D2D_WEIGHTS.
 #. What is left when both demands are met is split by the same weights.
 
+A die with weight 0 receives in step 2 only what the other die's unmet demand
+leaves, and nothing in step 3. Two weights of 0 count as 1 and 1. The
+secondary's weighted share is rounded down, so the primary receives the
+remainder of the division.
+
 The split gives the secondary a share G and the primary S - G. A full
 guarantee is reserved even when its partitions demand less, so a partition
 returning to its guarantee finds it on its own die. The split uses a serial

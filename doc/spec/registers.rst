@@ -472,7 +472,9 @@ Global block
      - RW Sh
      - 0x0101
      - Die weights of the primary and the secondary in the split of the
-       socket limit beyond the guaranteed claims.
+       socket limit beyond the guaranteed claims. A weight of 0 gives that
+       die only what the other die leaves, and two weights of 0 count as 1
+       and 1.
    * - 0x0A8
      - D2D_PEER_RESERVE
      - [23:0] D2D_PEER_RESERVE
@@ -525,8 +527,9 @@ Global block
      - [23:0] VALUE, [25:24] TAG, [31] OUTSTANDING
      - RO
      - 0x0
-     - Last grant, sent by the primary or received by the secondary.
-       OUTSTANDING is 1 while a grant of the primary waits for its
+     - Last grant, sent by the primary or received by the secondary, and
+       its tag. On the primary TAG is the tag of that grant, which can
+       differ from the tag counter after a report has set it. OUTSTANDING is 1 while a grant of the primary waits for its
        acknowledge.
    * - 0x0C8
      - D2D_PEER_GUARANTEE
@@ -547,7 +550,8 @@ Global block
      - RO
      - 0x0
      - Live exchange status. ROLE is the role in force, LINK_UP the
-       sideband link-up, PEER_VALID the peer-claims-valid flag of the
+       sideband link-up input in every role (0 in the first cycle after
+       reset), PEER_VALID the peer-claims-valid flag of the
        primary, and OVERSUB is 1 while the two dies' guaranteed claims do
        not fit in the socket limit.
 
