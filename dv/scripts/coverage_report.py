@@ -13,7 +13,7 @@ TARGET_PCT = 90.0
 # Units of the closure plan, matched by file stem
 UNITS = [
     "kpc_droop_fe", "kpc_droop_resp", "kpc_droop_pred", "kpc_ramp_lim", "kpc_pwr_est", "kpc_cur_lim",
-    "kpc_therm", "kpc_alloc", "kpc_pi", "kpc_dvfs_seq", "kpc_cfg", "kpc_telem", "kpc_top",
+    "kpc_therm", "kpc_alloc", "kpc_pi", "kpc_dvfs_seq", "kpc_cfg", "kpc_telem", "kpc_d2d", "kpc_top",
 ]
 UNIT_OF_FILE = {
     "kpc_dvfs_fsm": "kpc_dvfs_seq",
@@ -23,7 +23,8 @@ UNIT_OF_FILE = {
     "kpc_div": "kpc_div",
     "kpc_pkg": "kpc_pkg",
 }
-COVER_FILE_RE = re.compile(r"(^|/)dv/tb/kpc_cover[^/]*\.svh$")
+# Cover groups of the test plan: the top-level collector and the exchange unit testbench
+COVER_FILE_RE = re.compile(r"(^|/)dv/(tb/kpc_cover[^/]*|unit/d2d/d2d_cover)\.svh$")
 LINE_RE = re.compile(r"^C '(.*)' (\d+)$")
 
 
@@ -332,7 +333,7 @@ def main():
                 break
     holes = [n for n, h in bins.items() if h == 0 and n not in bin_rule]
     if not bins:
-        failures.add("no cover points were read from dv/tb/kpc_cover*.svh")
+        failures.add("no cover points were read from the cover group files")
 
     # Write the report
     out = []

@@ -50,7 +50,7 @@ done
 # Start the testbenches that take longest first, so that the cores are not
 # left idle while one long testbench finishes alone. Testbenches not named
 # here follow in name order.
-longest_first="alloc droop_path droop_resp cur_lim pred_traffic droop_pred therm dvfs_seq pwr_est pi"
+longest_first="alloc d2d droop_path droop_resp cur_lim pred_traffic droop_pred therm dvfs_seq pwr_est pi"
 ordered=()
 for unit in $longest_first; do
   for script in "${scripts[@]}"; do
