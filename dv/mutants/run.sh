@@ -81,6 +81,17 @@ run_test() {
       bash "$tree/dv/scripts/model_check.sh" "$name" "$trace" >> "$log" 2>&1 || return 1
       return 0
       ;;
+    d2d)
+      # Two dies on the two-die testbench, built in the tree
+      (cd "$tree" && make --no-print-directory tb2 BUILD="$tree/build" JOBS="$build_jobs") > "$log.build" 2>&1 || return 125
+      args=${args//@OUT@/$tree/build}
+      # shellcheck disable=SC2086
+      (cd "$tree" && timeout "$limit" "$tree/build/tb2/Vkpc_tb2" +TEST="$name" +SEED="$seed" $args) > "$log" 2>&1
+      rc=$?
+      [ $rc -eq 124 ] && return 124
+      test_passed $rc "$log" && return 0
+      return 1
+      ;;
     *)
       echo "mutants: unknown test kind in '$spec'" > "$log"
       return 126
@@ -199,6 +210,13 @@ if grep -qE '^(top|model):' <<< "$specs"; then
   cpu_seconds "$out/base_build.times"
   echo "mutants: testbench built without a fault ($(($(date +%s) - start)) s, $REPLY s CPU)"
 fi
+if grep -q '^d2d:' <<< "$specs"; then
+  start=$(date +%s)
+  (cd "$out/base" && make --no-print-directory tb2 BUILD="$out/base/build" JOBS="$cpus") > "$out/base_build2.log" 2>&1 ||
+    { echo "mutants: FAILED, the two-die testbench does not build without a fault, log $out/base_build2.log"; exit 1; }
+  cpu_seconds "$out/base_build2.times"
+  echo "mutants: two-die testbench built without a fault ($(($(date +%s) - start)) s, $REPLY s CPU)"
+fi
 tr '\n' '\0' <<< "$specs" | xargs -0 -n 1 -P "$jobs" bash -c 'run_base "$0"'
 if [ -f "$out/base_failed" ]; then
   echo "mutants: FAILED, a catching test fails without a fault"
@@ -206,8 +224,8 @@ if [ -f "$out/base_failed" ]; then
 fi
 
 # Run the rows, several at a time, the top-level rows first because their builds take longest
-awk -F'\t' '$9 ~ /^(top|model):/' <<< "$rows" > "$out/order.tsv"
-awk -F'\t' '$9 !~ /^(top|model):/' <<< "$rows" >> "$out/order.tsv"
+awk -F'\t' '$9 ~ /^(top|model|d2d):/' <<< "$rows" > "$out/order.tsv"
+awk -F'\t' '$9 !~ /^(top|model|d2d):/' <<< "$rows" >> "$out/order.tsv"
 while IFS=$'\t' read -r id _ file line _ _ old new spec; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$spec"
 done < "$out/order.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$0" "$1" "$2" "$3" "$4" "$5"'
