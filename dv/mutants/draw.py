@@ -29,6 +29,7 @@ UNITS = [
     ("dvfs_seq", r"kpc_dvfs_\w+\.sv", 3),
     ("cfg", r"kpc_cfg\w*\.sv", 3),
     ("telem", r"kpc_telem\.sv", 3),
+    ("d2d", r"kpc_d2d\w*\.sv", 3),
 ]
 
 OPERATORS = ["invert", "compare", "off_by_one", "drop_term", "stuck"]
