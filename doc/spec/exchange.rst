@@ -229,6 +229,27 @@ sent before it has been delivered or lost. A report with no grant outstanding
 may lower R below a pending raise. The next split raises R again, and the
 raise waits for an allocation that read the raised R.
 
+Primary cut
+-----------
+
+When R rises above the R that the newest allocation of the primary read (the
+running one while one runs, otherwise the published one), the budgets in
+force count on less than the secondary may now use. The primary then
+requests a cut of its own, an extra allocator run on the claims of its last
+boundary that reads the new S - R. It starts under the same conditions as a
+cut of the secondary (see The secondary), and otherwise the next boundary
+reads the new R. A primary cut counts as an allocation for the reservation in
+force: it records the R it read when it starts, and its publish makes that R
+the R of the published budgets. A request is dropped when a boundary or a cut
+starts, because that run reads the newest R, and a later rise of R requests a
+new cut. The publish of a cut changes no claims and starts no split, but a
+grant that waits for a publish is decided again after it.
+
+So a report that raises R (a secondary that disables its capping or resets),
+a raise for a grant and a link-down that raises R to D2D_PEER_RESERVE all
+reach the primary's budgets within about 3,000 cycles, not at the next
+boundary.
+
 The secondary
 -------------
 
@@ -430,11 +451,12 @@ reset, outside two windows.
   the secondary's cut has confirmed and the primary's next allocation has
   published. A lost message or a link-down lengthens it.
 * After the secondary's capping is disabled, until the primary publishes an
-  allocation that read R at or above the uncapped-draw bound, after a report
-  sent after the disable has arrived. A report sent before the disable may
-  still lower R in the meantime. The window is one control period plus the
-  report's latency and the primary's allocation time at most, when no report
-  is lost.
+  allocation or cut that read R at or above the uncapped-draw bound, after a
+  report sent after the disable has arrived. A report sent before the disable
+  may still lower R in the meantime. When no report is lost, the window is
+  the report's latency plus at most 2,048 cycles of waiting for the
+  allocator or for room before the boundary, and one allocation time (1,024
+  cycles), which is well within one control period.
 
 When D2D_UNCAPPED_DRAW exceeds S, the primary allocates from 0, which is all
 that the exchange can do.
