@@ -72,8 +72,9 @@ first publish after its role became active, its own claims count as 0.
 
 A die with weight 0 receives in step 2 only what the other die's unmet demand
 leaves, and nothing in step 3. Two weights of 0 count as 1 and 1. The
-secondary's weighted share is rounded down, so the primary receives the
-remainder of the division.
+secondary's share of each division (its cut guaranteed claim in step 1 and its
+weighted share in steps 2 and 3) is rounded down, so the primary receives the
+remainder.
 
 The split gives the secondary a share G and the primary S - G. A full
 guarantee is reserved even when its partitions demand less, so a partition

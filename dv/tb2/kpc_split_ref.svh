@@ -23,73 +23,87 @@ typedef struct {
 } kpc_split_out_t;
 
 class kpc_split_ref;
-  // Exact split: guaranteed claims first, cut by a common fraction when they
-  // do not fit, then weighted max-min over unmet demand, then the rest by weight
+  // Guaranteed claims first, cut by a common fraction when they do not fit,
+  // then weighted max-min over unmet demand, then the rest by weight. Shares
+  // are whole LSB, and the primary takes S minus the grant.
   static function kpc_split_out_t split(kpc_split_in_t in);
     kpc_split_out_t out;
-    real s = real'(in.socket);
-    real gp = real'(in.guar_primary);
-    real gs = real'(in.guar_secondary);
-    real up = (in.demand_primary > in.guar_primary) ? real'(in.demand_primary - in.guar_primary) : 0.0;
-    real us = (in.demand_secondary > in.guar_secondary) ? real'(in.demand_secondary - in.guar_secondary) : 0.0;
-    real wp = real'(in.weight_primary);
-    real ws = real'(in.weight_secondary);
-    real rest, share_p, share_s, left;
+    longint s = in.socket;
+    longint gp = in.guar_primary;
+    longint gs = in.guar_secondary;
+    longint up = (in.demand_primary > gp) ? in.demand_primary - gp : 0;
+    longint us = (in.demand_secondary > gs) ? in.demand_secondary - gs : 0;
+    longint wp = longint'(in.weight_primary);
+    longint ws = longint'(in.weight_secondary);
+    longint rest, share_p, share_s, left, grant;
 
+    // Two weights of 0 count as 1 and 1
+    if (wp == 0 && ws == 0) begin
+      wp = 1;
+      ws = 1;
+    end
+
+    // Cut both guarantees by a common fraction when they do not fit. The
+    // specification leaves the rounding of this fraction open, so it is
+    // rounded down like the weighted share.
     out.oversub = (gp + gs > s);
     if (out.oversub) begin
-      out.grant = (gp + gs > 0.0) ? s * gs / (gp + gs) : 0.0;
-      out.primary = s - out.grant;
+      grant = (s * gs) / (gp + gs);
+      out.grant = real'(grant);
+      out.primary = real'(s - grant);
       return out;
     end
 
-    // Weighted max-min over unmet demand
+    // Share what is left over unmet demand
     rest = s - gp - gs;
     water_fill(rest, up, us, wp, ws, share_p, share_s);
 
     // Split what both demands leave by the same weights
     left = rest - share_p - share_s;
-    if (left > 0.0) begin
-      if (wp + ws > 0.0) share_s += left * ws / (wp + ws);
-      else share_s += left / 2.0;
-    end
-    out.grant = gs + share_s;
-    out.primary = s - out.grant;
+    share_s += weighted_share(left, wp, ws);
+
+    grant = gs + share_s;
+    out.grant = real'(grant);
+    out.primary = real'(s - grant);
     return out;
   endfunction
 
-  // a_x = min(u_x, w_x * theta) with the largest theta whose sum fits in the budget
-  static function void water_fill(real budget, real up, real us, real wp, real ws, output real ap, output real as);
-    real theta;
-    ap = 0.0;
-    as = 0.0;
-    if (budget <= 0.0) return;
-    if ((wp > 0.0 ? up : 0.0) + (ws > 0.0 ? us : 0.0) <= budget) begin
-      ap = (wp > 0.0) ? up : 0.0;
-      as = (ws > 0.0) ? us : 0.0;
+  // The secondary's share of an amount, rounded down
+  static function longint weighted_share(longint amount, longint wp, longint ws);
+    if (amount <= 0) return 0;
+    return (amount * ws) / (wp + ws);
+  endfunction
+
+  // Share a budget weighted max-min. A die whose weighted share covers its
+  // unmet demand takes that demand, and the other die takes the rest up to
+  // its own. A die of weight 0 has a share of 0 and takes what the other leaves.
+  static function void water_fill(longint budget, longint up, longint us, longint wp, longint ws,
+                                  output longint ap, output longint as);
+    longint sec, pri;
+    ap = 0;
+    as = 0;
+    if (budget <= 0) return;
+
+    // Both demands fit
+    if (up + us <= budget) begin
+      ap = up;
+      as = us;
       return;
     end
-    // Level at which the die with the smaller claim per weight is met
-    if (wp > 0.0 && ws > 0.0 && up / wp <= us / ws) begin
-      theta = budget / (wp + ws);
-      if (wp * theta >= up) begin
-        ap = up;
-        as = budget - up;
-      end else begin
-        ap = wp * theta;
-        as = ws * theta;
-      end
-    end else if (wp > 0.0 && ws > 0.0) begin
-      theta = budget / (wp + ws);
-      if (ws * theta >= us) begin
-        as = us;
-        ap = budget - us;
-      end else begin
-        ap = wp * theta;
-        as = ws * theta;
-      end
-    end else if (wp > 0.0) ap = (up < budget) ? up : budget;
-    else if (ws > 0.0) as = (us < budget) ? us : budget;
+
+    // Weighted shares, the primary taking the remainder
+    sec = weighted_share(budget, wp, ws);
+    pri = budget - sec;
+    if (pri >= up) begin
+      ap = up;
+      as = budget - up;
+    end else if (sec >= us) begin
+      as = us;
+      ap = budget - us;
+    end else begin
+      ap = pri;
+      as = sec;
+    end
   endfunction
 
   static function string image(kpc_split_in_t in);

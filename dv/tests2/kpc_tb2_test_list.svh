@@ -28,3 +28,4 @@
 `KPC_INCLUDED_TEST(d2d_dr22_test)
 `KPC_TEST(d2d_irq_test)
 `KPC_TEST(d2d_split_ref_test)
+`KPC_TEST(d2d_weight_test)
