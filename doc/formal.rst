@@ -1,20 +1,22 @@
 Formal verification
 ===================
 
-Four properties of the controller are checked with SymbiYosys at reduced
+Six properties of the controller are checked with SymbiYosys at reduced
 sizes: the order of the voltage and clock handshakes in ``kpc_dvfs_seq``, the
 paced release of the droop levels in ``kpc_droop_resp``, the averages, release
-masks and prediction level of ``kpc_droop_pred``, and the conservation
-of budget and the guarantees in ``kpc_alloc``. All four are proved for every
-depth, the first and the last in several tasks that compose (see Sequencer
-ordering and Allocator conservation).
+masks and prediction level of ``kpc_droop_pred``, the conservation
+of budget and the guarantees in ``kpc_alloc``, the split of the socket limit
+between two dies in ``kpc_d2d_split`` and the reservation rules of the
+exchange primary in ``kpc_d2d_pri``. All six are proved for every depth,
+the sequencer, the allocator and the split in several tasks that compose
+(see Sequencer ordering, Allocator conservation and Exchange split).
 Each proof has its own harness module, which
 instantiates the unit with a small configuration struct, constrains the
 inputs with immediate ``assume`` statements and checks the unit with
 immediate ``assert`` statements. Yosys reads the harness and the RTL through
 ``read_slang``, which accepts only immediate assertions or a clocked
 ``assert property`` of one expression, so the harnesses keep to that form.
-The same properties are also written as concurrent SVA in four Verilator
+The same properties are also written as concurrent SVA in six Verilator
 testbenches with random stimulus, described at the end.
 
 Every harness holds reset low in its first cycle and leaves it free after
@@ -36,7 +38,7 @@ that of the task's whole process tree, solvers included, counted by
 which the wall time on a shared machine overstates. The work directories and
 logs are placed in ``build/formal``.
 
-The second builds the four property testbenches, with ``SIM_BUILD_JOBS``
+The second builds the six property testbenches, with ``SIM_BUILD_JOBS``
 compiler jobs (4 by default), runs each on seeds 1, 2 and 3 (``SEEDS``), and
 prints the CPU time of every build and run.
 
@@ -741,6 +743,155 @@ Left out: the accuracy of the search against exact water-filling, the
 values of the reservations, the oversubscription and map-error flags, the
 guaranteed parts of a domain kept whole below max(C, S), and the timing of
 ``done_o``. These are covered by the allocator's own testbench.
+
+Exchange split
+--------------
+
+The harness ``kpc_d2d_split_fv`` runs ``kpc_d2d_split`` at reduced widths
+through its ``Width`` and ``WeightWidth`` parameters (24 and 8 by default).
+It records the operands as they stand in the cycle after the latest start,
+which is when the split captures them, and checks every ``done_o`` against
+the claims it was computed from. The inputs are free in every other cycle,
+so a change of the claims during a split, a restart and an abort are part of
+the proof. Below, G is the secondary's share, S - G the primary's, g and d a
+die's guaranteed claim and demand, t = max(d, g) its top and w its die
+weight. Both weights 0 count as 1 and 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``a_split_busy``, ``a_split_bounded``, ``a_split_done_after_start``
+     - ``busy_o`` is high exactly while a split runs, a split ends within
+       Width + 16 cycles, and ``done_o`` only ends a started split.
+   * - ``a_split_within_socket``, ``a_split_oversub``
+     - G is at most S, and ``oversub_o`` is set exactly when the guaranteed
+       claims do not fit in S.
+   * - ``a_split_guarantee``
+     - When the guaranteed claims fit, each die receives at least its own.
+   * - ``a_split_cut``, ``a_split_cut_fraction``
+     - When they do not fit, neither die receives more than its claim, and
+       G differs from S g_s / (g_p + g_s) by less than 1 LSB.
+   * - ``a_split_max_min``
+     - While the two tops do not fit, neither die receives more than its
+       top.
+   * - ``a_split_unmet_weights``, ``a_split_peer_met``, ``a_split_own_met``
+     - Both dies below their tops share what is left after the guarantees by
+       their weights, within 1 LSB. A die at its top has a weighted share
+       that covers its unmet demand, within 1 LSB.
+   * - ``a_split_demand_met``, ``a_split_rest_weights``
+     - When both tops fit, each die receives at least its top, and the rest
+       is shared by the weights within 1 LSB.
+   * - ``a_split_band``
+     - The band outside which a grant is needed is G less and plus
+       D2D_GRANT_STEP, narrowed to the peer's claim and to S less the own
+       claim (the cut claims when oversubscribed).
+
+The proof is split by the operands the split captures: ``cut`` assumes that
+the guaranteed claims do not fit, ``unmet`` that they fit but the tops do
+not, and ``met`` that the tops fit. A task of all three cases at width 4
+did not finish in 600 s. The weighted bounds are products, which the solver
+handles badly above these widths, so the testbench below checks the same
+properties at 24 bits.
+
+Exchange primary
+----------------
+
+The harness ``kpc_d2d_pri_fv`` runs ``kpc_d2d_pri`` at full width. It
+drives S, the link fall and the transfer as ``kpc_d2d`` does, and assumes
+only that a report arrives with the link up in the primary role, that an
+allocation starts with none running (or in its publish cycle) and publishes
+only while running, and that the role changes with no allocation running.
+Reports are otherwise free, with any tag, holding and claims. The split's
+state and results are cut (``cutpoint``), so the primary is proved safe
+whenever and whatever the split returns.
+
+The harness keeps the specification's state from the ports alone: the
+peer-claims-valid flag, the tag counter, the latest report tag, the
+outstanding grant (the grant last offered, dropped by its acknowledgement,
+link-down or a role change), the largest grant offered since the last
+acknowledgement (U), and the R read by the running and the published
+allocation, whose least is the reservation in force. A grant counts from the
+first cycle it is offered, whether or not the adapter takes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``a_pri_limit_within_socket``, ``a_pri_limit_exact``
+     - The limit is S - R, or 0 when R exceeds S.
+   * - ``a_pri_reservation_covers``, ``a_pri_exposure``
+     - R is at least U, so the limit plus U is at most S unless the limit
+       is 0.
+   * - ``a_pri_grant_in_force``
+     - A new grant is at most the reservation in force.
+   * - ``a_pri_offered_outstanding``, ``a_pri_outstanding_status``,
+       ``a_pri_resend_same``, ``a_pri_new_tag``
+     - At most one grant is outstanding. The grant offered is the
+       outstanding one as D2D_GRANT shows it, a resend repeats it, and a new
+       grant takes the tag counter plus 1, so a superseded or acknowledged
+       grant is never offered again.
+   * - ``a_pri_tag_window``
+     - A new grant never takes the tag of the latest report.
+   * - ``a_pri_peer_valid``, ``a_pri_no_grant_without_peer``,
+       ``a_pri_no_split_without_peer``, ``a_pri_split_stopped``
+     - No grant is offered or outstanding and no split starts while the
+       flag is clear, and a running split is stopped when it clears.
+
+The ``l_pri_*`` assertions tie the primary's registers to the harness state,
+so that induction over 12 cycles closes. ``abc pdr`` did not finish in
+600 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 24 14 26
+
+   * - Proof and task
+     - Engine
+     - Configuration
+     - CPU
+     - Result
+   * - ``kpc_d2d_split`` ``cut``
+     - smtbmc, yices
+     - Width 5, weights 3 bits
+     - 26 s
+     - proved (k-induction, k = 19)
+   * - ``kpc_d2d_split`` ``unmet``
+     - smtbmc, yices
+     - Width 4, weights 2 bits
+     - 107 s
+     - proved (k-induction, k = 18)
+   * - ``kpc_d2d_split`` ``met``
+     - smtbmc, yices
+     - Width 4, weights 2 bits
+     - 127 s
+     - proved (k-induction, k = 18)
+   * - ``kpc_d2d_split`` ``cover``
+     - smtbmc, yices
+     - Width 4, weights 2 bits
+     - 2 s
+     - every cover reached by step 17
+   * - ``kpc_d2d_pri`` ``prove``
+     - smtbmc, yices
+     - full width, split cut
+     - 8 s
+     - proved (k-induction, k = 12)
+   * - ``kpc_d2d_pri`` ``cover``
+     - smtbmc, yices
+     - full width, split cut
+     - 1 s
+     - every cover reached by step 7
+
+The testbench ``tb_kpc_d2d_split_sva`` runs 20,000 splits at 24 bits with
+restarts, aborts, input changes after the capture and resets in the middle
+of a split, and requires every case to be reached. ``tb_kpc_d2d_pri_sva``
+runs the primary with the real split for 2,000,000 cycles against a
+secondary model behind lossy channels of fixed latency, with stray reports,
+link-downs, role changes and resets.
 
 Mutant equivalence
 ------------------

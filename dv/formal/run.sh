@@ -12,6 +12,8 @@ out=$(cd "$out" && pwd)
 # Proof file and task, longest first so that the parallel runs finish together
 runs=(
   "kpc_alloc serial"
+  "kpc_d2d_split unmet"
+  "kpc_d2d_split met"
   "kpc_droop_resp bound"
   "kpc_alloc surplus"
   "kpc_dvfs_seq active"
@@ -37,6 +39,10 @@ runs=(
   "kpc_droop_pred cover"
   "kpc_alloc_search cover"
   "kpc_droop_resp cover"
+  "kpc_d2d_split cut"
+  "kpc_d2d_pri prove"
+  "kpc_d2d_split cover"
+  "kpc_d2d_pri cover"
 )
 
 # Run one task and leave its result, wall time and CPU time in a file

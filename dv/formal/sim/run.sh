@@ -15,6 +15,8 @@ benches=(
   "tb_kpc_droop_resp_sva kpc_droop_resp.sv"
   "tb_kpc_droop_pred_sva kpc_droop_pred.sv"
   "tb_kpc_alloc_sva kpc_alloc_search.sv kpc_alloc_claim.sv kpc_alloc_core.sv kpc_alloc_dom.sv kpc_alloc.sv"
+  "tb_kpc_d2d_split_sva kpc_d2d_split.sv"
+  "tb_kpc_d2d_pri_sva kpc_d2d_split.sv kpc_d2d_pri.sv"
 )
 
 status=0
