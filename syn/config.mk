@@ -50,7 +50,7 @@ export CORE_UTILIZATION = 45
 # The register read path and the estimator take whole tables in at their
 # ports, so their dies are sized for their pins rather than for their cells
 ifeq ($(DESIGN_NAME),kpc_cfg_read)
-export CORE_UTILIZATION = 20
+export CORE_UTILIZATION = 17
 endif
 ifeq ($(DESIGN_NAME),kpc_pwr_est)
 export CORE_UTILIZATION = 15
