@@ -35,6 +35,7 @@ rtl/kpc_dvfs_seq.sv
 rtl/kpc_d2d_split.sv
 rtl/kpc_d2d_pri.sv
 rtl/kpc_d2d_sec.sv
+rtl/kpc_d2d_cut.sv
 rtl/kpc_d2d.sv
 rtl/kpc_telem.sv
 rtl/kpc_top.sv

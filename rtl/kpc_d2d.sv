@@ -46,9 +46,11 @@ module kpc_d2d
   logic     report_rx;
   logic     grant_rx;
   logic     sent;
+  logic     cut_ok;
 
   // Primary side
   pwr_t     pri_limit;
+  logic     pri_cut;
   logic     grant_valid;
   d2d_msg_t grant_msg;
   logic     pri_peer_valid;
@@ -105,6 +107,19 @@ module kpc_d2d
   assign report_rx = link && rx_i.valid && (rx_i.msg.kind == MsgReport) && is_pri;
   assign grant_rx = link && rx_i.valid && (rx_i.msg.kind == MsgGrant) && is_sec;
 
+  // Cut start conditions, shared by both roles
+  kpc_d2d_cut u_cut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .period_i        (tick_i.period),
+      .cap_en_i        (glob_i.cap_en),
+      .window_cycles_i (glob_i.window_cycles),
+      .period_windows_i(glob_i.period_windows),
+      .alloc_busy_i    (alloc_busy_i),
+      .alloc_done_i    (alloc_done_i),
+      .ok_o            (cut_ok)
+  );
+
   kpc_d2d_pri u_pri (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -116,10 +131,13 @@ module kpc_d2d
       .socket_i       (socket_q),
       .socket_change_i(socket_change),
       .boundary_i     (tick_i.period && glob_i.cap_en),
+      .cut_ok_i       (cut_ok),
       .alloc_done_i   (alloc_done_i),
+      .cut_done_i     (cut_done_i),
       .claim_guar_i   (claim_guar_i),
       .claim_total_i  (claim_total_i),
       .die_limit_o    (pri_limit),
+      .cut_o          (pri_cut),
       .report_i       (report_rx),
       .report_msg_i   (rx_i.msg),
       .grant_sent_i   (sent && is_pri),
@@ -141,32 +159,31 @@ module kpc_d2d
   );
 
   kpc_d2d_sec u_sec (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .active_i        (is_sec),
-      .link_i          (link),
-      .link_rise_i     (link_rise),
-      .period_i        (tick_i.period),
-      .cap_en_i        (glob_i.cap_en),
-      .window_cycles_i (glob_i.window_cycles),
-      .period_windows_i(glob_i.period_windows),
-      .uncapped_draw_i (regs_i.uncapped_draw),
-      .alloc_busy_i    (alloc_busy_i),
-      .alloc_done_i    (alloc_done_i),
-      .cut_done_i      (cut_done_i),
-      .claim_guar_i    (claim_guar_i),
-      .claim_total_i   (claim_total_i),
-      .die_limit_o     (sec_limit),
-      .cut_o           (sec_cut),
-      .grant_i         (grant_rx),
-      .grant_value_i   (rx_i.msg.value),
-      .grant_tag_i     (rx_i.msg.tag),
-      .report_sent_i   (sent && is_sec),
-      .report_valid_o  (report_valid),
-      .report_msg_o    (report_msg),
-      .grant_tag_o     (sec_tag),
-      .grant_o         (sec_grant),
-      .holding_o       (sec_holding)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (is_sec),
+      .link_i         (link),
+      .link_rise_i    (link_rise),
+      .period_i       (tick_i.period),
+      .cap_en_i       (glob_i.cap_en),
+      .uncapped_draw_i(regs_i.uncapped_draw),
+      .alloc_busy_i   (alloc_busy_i),
+      .cut_ok_i       (cut_ok),
+      .alloc_done_i   (alloc_done_i),
+      .cut_done_i     (cut_done_i),
+      .claim_guar_i   (claim_guar_i),
+      .claim_total_i  (claim_total_i),
+      .die_limit_o    (sec_limit),
+      .cut_o          (sec_cut),
+      .grant_i        (grant_rx),
+      .grant_value_i  (rx_i.msg.value),
+      .grant_tag_i    (rx_i.msg.tag),
+      .report_sent_i  (sent && is_sec),
+      .report_valid_o (report_valid),
+      .report_msg_o   (report_msg),
+      .grant_tag_o    (sec_tag),
+      .grant_o        (sec_grant),
+      .holding_o      (sec_holding)
   );
 
   // Allocator limit, all ones when standalone
@@ -178,7 +195,7 @@ module kpc_d2d
     endcase
   end
 
-  assign cut_o = is_sec && sec_cut;
+  assign cut_o = (is_pri && pri_cut) || (is_sec && sec_cut);
 
   // Transmit port, valid only with the link up
   always_comb begin
@@ -257,9 +274,9 @@ module kpc_d2d
   a_primary_within_socket :
   assert property (@(posedge clk_i) disable iff (!rst_ni) is_pri |-> die_limit_o <= socket_q);
 
-  a_cut_secondary :
+  a_cut_allocator_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cut_o |-> is_sec && glob_i.cap_en && !alloc_busy_i && !tick_i.period);
+      cut_o |-> active && glob_i.cap_en && !alloc_busy_i && !tick_i.period);
 `endif
 
 endmodule

@@ -14,10 +14,13 @@ module kpc_d2d_pri
     input  logic      socket_change_i,
     // Allocator
     input  logic      boundary_i,
+    input  logic      cut_ok_i,
     input  logic      alloc_done_i,
+    input  logic      cut_done_i,
     input  pwr_t      claim_guar_i,
     input  pwr_t      claim_total_i,
     output pwr_t      die_limit_o,
+    output logic      cut_o,
     // Sideband
     input  logic      report_i,
     input  d2d_msg_t  report_msg_i,
@@ -71,6 +74,8 @@ module kpc_d2d_pri
   pwr_t                             run_res_d;
   pwr_t                             pub_res_d;
   pwr_t                             run_bound;
+  pwr_t                             newest_res;
+  logic                             cut_req;
 
   // Peer claims and the latest report
   logic                             peer_valid_q;
@@ -186,8 +191,14 @@ module kpc_d2d_pri
     end
   end
 
-  // Record the R that each allocation read, and the least of those in force. Budgets published
-  // outside the primary role reserved nothing for the peer, so they count as having read 0.
+  // Request a cut while R is above the R of the newest run, which a boundary or cut then reads
+  assign newest_res = run_valid_q ? run_res_q : pub_res_q;
+  assign cut_req = active_i && !activate && (reservation_q > newest_res);
+  assign cut_o = cut_req && cut_ok_i;
+
+  // Record the R that each allocation or cut read, and the least of those in force. Budgets
+  // published outside the primary role reserved nothing for the peer, so they count as having
+  // read 0.
   always_comb begin
     run_valid_d = run_valid_q;
     run_res_d   = run_res_q;
@@ -197,11 +208,11 @@ module kpc_d2d_pri
       pub_res_d   = '0;
     end else begin
       // A publish and the next boundary can share a cycle
-      if (alloc_done_i && run_valid_q) begin
+      if ((alloc_done_i || cut_done_i) && run_valid_q) begin
         run_valid_d = 1'b0;
         pub_res_d   = run_res_q;
       end
-      if (boundary_i) begin
+      if (boundary_i || cut_o) begin
         run_valid_d = 1'b1;
         run_res_d   = reservation_q;
       end
@@ -463,6 +474,30 @@ module kpc_d2d_pri
 
   a_send_tag_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> next_tag != report_tag_q);
+
+  // A cut only raises the R of the newest run, and never meets a boundary
+  a_cut_above_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_o |-> active_i && reservation_q > newest_res && !boundary_i);
+
+  a_in_force_within_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_i |-> in_force_q <= newest_res);
+
+  // Budgets in force below R with no run pending keep a cut requested
+  a_cut_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_i && !activate && !run_valid_q && in_force_q < reservation_q |-> cut_req);
+
+  // The publish of a cut changes no claims and starts no split
+  a_cut_keeps_claims :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_i && cut_done_i && !alloc_done_i |=> !active_i || $stable(
+      {own_guar_q, own_demand_q}
+  ));
+
+  a_cut_no_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_done_i && !alloc_done_i && !report_i && !socket_change_i |-> !split_start);
 
   a_split_idle_without_peer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

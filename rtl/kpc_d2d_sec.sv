@@ -10,11 +10,10 @@ module kpc_d2d_sec
     input  logic     link_rise_i,
     input  logic     period_i,
     input  logic     cap_en_i,
-    input  time_t    window_cycles_i,
-    input  time_t    period_windows_i,
     input  pwr_t     uncapped_draw_i,
     // Allocator
     input  logic     alloc_busy_i,
+    input  logic     cut_ok_i,
     input  logic     alloc_done_i,
     input  logic     cut_done_i,
     input  pwr_t     claim_guar_i,
@@ -34,61 +33,47 @@ module kpc_d2d_sec
     output pwr_t     holding_o
 );
 
-  localparam int unsigned LengthW = 2 * TimeW;
-
-  typedef logic [LengthW-1:0] length_t;
-
   function automatic pwr_t max_of(pwr_t a, pwr_t b);
     return (a > b) ? a : b;
   endfunction
 
-  logic           active_q;
-  logic           activate;
-  logic           cap_q;
-  logic           cap_change;
+  logic     active_q;
+  logic     activate;
+  logic     cap_q;
+  logic     cap_change;
 
   // Latest grant received
-  pwr_t           latest_q;
-  d2d_tag_t       tag_q;
+  pwr_t     latest_q;
+  d2d_tag_t tag_q;
 
   // Grants read by the running and the published allocation
-  logic           run_valid_q;
-  pwr_t           run_q;
-  pwr_t           pub_q;
-  logic           run_capped_q;
-  logic           bounded_q;
-  logic           run_valid_d;
-  pwr_t           run_d;
-  pwr_t           pub_d;
-  logic           run_capped_d;
-  logic           bounded_d;
+  logic     run_valid_q;
+  pwr_t     run_q;
+  pwr_t     pub_q;
+  logic     run_capped_q;
+  logic     bounded_q;
+  logic     run_valid_d;
+  pwr_t     run_d;
+  pwr_t     pub_d;
+  logic     run_capped_d;
+  logic     bounded_d;
 
   // Claims of the latest publish
-  pwr_t           guar_q;
-  pwr_t           demand_q;
+  pwr_t     guar_q;
+  pwr_t     demand_q;
 
-  logic           report_q;
-  logic           report_event;
+  logic     report_q;
+  logic     report_event;
 
-  // Cut request and the room left before the next period strobe
-  logic           cut_req_q;
-  logic           cut_req_d;
-  logic           ready_q;
-  logic           cut_ready;
-  length_t        length_q;
-  length_t        deadline_q;
-  logic           deadline_ok_q;
-  length_t        elapsed_q;
-  logic           synced_q;
-  logic     [1:0] fresh_q;
-  logic           room_q;
+  logic     cut_req_q;
+  logic     cut_req_d;
 
-  logic           boundary;
-  logic           start;
-  logic           publish;
-  pwr_t           newest;
-  pwr_t           holding;
-  pwr_t           reported;
+  logic     boundary;
+  logic     start;
+  logic     publish;
+  pwr_t     newest;
+  pwr_t     holding;
+  pwr_t     reported;
 
   assign activate   = active_i && !active_q;
   assign cap_change = active_i && (cap_en_i != cap_q);
@@ -211,62 +196,16 @@ module kpc_d2d_sec
     end
   end
 
-  // Mirror the allocator, which takes a cut only after a boundary run published this period
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_req_q <= 1'b0;
-      ready_q   <= 1'b0;
     end else begin
       cut_req_q <= cut_req_d;
-      if (period_i) begin
-        ready_q <= 1'b0;
-      end else if (alloc_done_i) begin
-        ready_q <= 1'b1;
-      end
-    end
-  end
-
-  assign cut_ready = ready_q || alloc_done_i;
-
-  // Period length, one stage for the product and one for the deadline
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      length_q      <= '0;
-      deadline_q    <= '0;
-      deadline_ok_q <= 1'b0;
-    end else begin
-      length_q      <= length_t'(window_cycles_i) * length_t'(period_windows_i);
-      deadline_q    <= length_q - length_t'(CutGuardCycles);
-      deadline_ok_q <= length_q >= length_t'(CutGuardCycles);
-    end
-  end
-
-  // Count cycles since the strobe. The active timebase copies change after a strobe, so the
-  // deadline is trusted only from the third cycle after it, and only once a strobe has been seen.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      elapsed_q <= '0;
-      synced_q  <= 1'b0;
-      fresh_q   <= '0;
-      room_q    <= 1'b0;
-    end else begin
-      if (period_i) begin
-        elapsed_q <= length_t'(1);
-        synced_q  <= 1'b1;
-        fresh_q   <= '0;
-      end else begin
-        if (elapsed_q != '1) begin
-          elapsed_q <= elapsed_q + 1'b1;
-        end
-        fresh_q <= {fresh_q[0], 1'b1};
-      end
-      room_q <= !period_i && synced_q && fresh_q[1] && deadline_ok_q && (elapsed_q < deadline_q);
     end
   end
 
   // Start a cut only where the allocator takes it
-  assign cut_o = cut_req_q && active_i && cap_en_i && cut_ready && room_q && !alloc_busy_i &&
-      !period_i;
+  assign cut_o = cut_req_q && active_i && cut_ok_i;
 
   assign die_limit_o = latest_q;
   assign report_valid_o = report_q;
@@ -289,10 +228,6 @@ module kpc_d2d_sec
   a_cut_allocator_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cut_o |-> cap_en_i && !alloc_busy_i && !period_i);
-
-  a_cut_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cut_o |-> {1'b0, elapsed_q} + (LengthW + 1)'(CutGuardCycles) <= {1'b0, length_q});
 
   // A cut lowers the limit of the newest run
   a_cut_lowers :
