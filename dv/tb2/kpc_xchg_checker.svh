@@ -71,6 +71,41 @@ class kpc_xchg_checker extends kpc_link_observer;
   int unsigned boundaries_checked = 0;
   int unsigned cuts_checked = 0;
 
+  // Reservation R of the primary from the messages, link-downs, resets and
+  // role activations. A raise for a grant sends nothing, so it is taken from
+  // the die-limit port S - R and checked against the reference split.
+  longint      r_model = 'hFF_FFFF;
+  longint      r_read = 0;             // R read by the newest allocation or cut of the primary
+  bit          r_read_valid = 1'b0;    // an allocation in the role has started since the activation
+  bit          cut_request = 1'b0;     // R rose above r_read since the newest start
+  longint unsigned request_cycle = 0;
+  int unsigned request_ready = 0;      // cycles the request has met the start conditions
+  bit          request_late = 1'b0;
+  longint unsigned r_rise_cycle = 0;   // cycle at whose end R last rose
+  longint      r_rise_from = 0;
+  string       r_rise_cause = "";
+  bit          out_valid = 1'b0;       // grant outstanding as the primary counts it
+  d2d_tag_t    out_tag = '0;
+  longint      out_value = 0;
+  bit          out_acked = 1'b0;       // out_tag and out_value were acknowledged
+  kpc_link_msg_t rx_now[$];            // reports delivered in the cycle being sampled
+  bit          fell_now = 1'b0;
+  longint      socket_hist[3];         // S in this cycle and the two before
+  int unsigned cut_slack = 8;          // cycles a requested cut may wait with its start conditions met
+
+  // Figures of the primary cut and of R
+  int unsigned port_checks = 0;
+  int unsigned raises = 0;
+  int unsigned primary_cuts = 0;
+  int unsigned primary_cuts_fallen = 0;   // started after R fell back to the read R or below
+  int unsigned primary_cut_ignored = 0;
+  longint unsigned worst_cut_wait = 0;     // cycles from the request to the start
+  longint unsigned worst_cut_ready = 0;    // cycles with the start conditions met before the start
+  int unsigned primary_cut_publishes = 0;
+  int unsigned last_cuts0 = 0;
+  longint unsigned now_cycle = 0;
+  longint unsigned activation_cycle = 0;
+
   // Message counts per control period of the primary
   kpc_msg_period_t periods[$];
   kpc_msg_period_t period_now;
@@ -92,6 +127,7 @@ class kpc_xchg_checker extends kpc_link_observer;
     cur.weight_secondary = 1;
     period_now = '{start: 0, grants: 0, resends: 0, reports: 0};
     foreach (last_role[i]) last_role[i] = D2dRoleStandalone;
+    foreach (socket_hist[i]) socket_hist[i] = 'hFF_FFFF;
   endfunction
 
   // Record the split inputs in force from this cycle
@@ -117,6 +153,32 @@ class kpc_xchg_checker extends kpc_link_observer;
     virtual kpc_die_probe_if p = dies[0].probe;
     bit changed = 1'b0;
     int unsigned role0 = dies[0].regs.act.role;
+    bit was_primary = last_role[0] == D2dRolePrimary;
+
+    // Check R through the port, then the starts of this cycle, then apply its events
+    for (int i = 2; i > 0; i--) socket_hist[i] = socket_hist[i-1];
+    socket_hist[0] = monitor.socket;
+    // The specification leaves open whether R takes the peer reserve at the
+    // end of the activation strobe or of the cycle after it, so that cycle is skipped
+    if (was_primary && role0 == D2dRolePrimary && !dies[0].in_reset() && cycle > activation_cycle + 1) check_port(cycle);
+    primary_starts(cycle, was_primary);
+    if (!dies[0].in_reset() && was_primary && p.cut_done === 1'b1) begin
+      primary_cut_publishes++;
+      checks++;
+      if (longint'(p.claim_guar) != cur.guar_primary || longint'(p.claim_total) != cur.demand_primary)
+        error($sformatf("primary cut published in cycle %0d with claims %0.3f/%0.3f W, its last publish had %0.3f/%0.3f W",
+                        cycle, watts(p.claim_guar), watts(p.claim_total), watts(cur.guar_primary),
+                        watts(cur.demand_primary)));
+    end
+    outstanding_grant(cycle);
+    foreach (rx_now[i]) take_report(rx_now[i], cycle);
+    rx_now.delete();
+    if (fell_now && !dies[0].in_reset() && was_primary) begin
+      raise_r((r_model > dies[0].regs.act.peer_reserve) ? r_model : dies[0].regs.act.peer_reserve, cycle, "link-down");
+      out_valid = 1'b0;
+      out_acked = 1'b0;
+    end
+    fell_now = 1'b0;
 
     if (dies[0].in_reset()) begin
       if (peer_valid || primary_claims) begin
@@ -126,6 +188,11 @@ class kpc_xchg_checker extends kpc_link_observer;
         cur.demand_primary = 0;
         invalidate_peer(cycle);
       end
+      r_model = 'hFF_FFFF;
+      r_read_valid = 1'b0;
+      cut_request = 1'b0;
+      out_valid = 1'b0;
+      out_acked = 1'b0;
     end
     // A role change clears the peer's claims, and the primary's own claims
     // count as 0 until its first publish in the role
@@ -133,6 +200,13 @@ class kpc_xchg_checker extends kpc_link_observer;
       cur.guar_primary = 0;
       cur.demand_primary = 0;
       invalidate_peer(cycle);
+      // Capping is off at a role change, so no allocation or cut follows before the next boundary
+      r_model = dies[0].regs.act.peer_reserve;
+      activation_cycle = cycle;
+      r_read_valid = 1'b0;
+      cut_request = 1'b0;
+      out_valid = 1'b0;
+      out_acked = 1'b0;
     end
     last_role[0] = role0;
     last_role[1] = dies[1].regs.act.role;
@@ -161,7 +235,175 @@ class kpc_xchg_checker extends kpc_link_observer;
       periods.push_back(period_now);
       period_now = '{start: cycle, grants: 0, resends: 0, reports: 0};
     end
+    request_cut(cycle + 1);
     secondary_sample(cycle);
+  endfunction
+
+  // R from the port in a cycle: S as it stood in the cycle before, less the die limit
+  function longint port_r(longint socket_value, longint limit);
+    return (limit == 0) ? socket_value : socket_value - limit;
+  endfunction
+
+  // The die limit of the primary is S - R, 0 when R exceeds S, with S of the
+  // cycle before. The mirror loads the socket-limit register one cycle early
+  // and the platform input is sampled at the edge, so S of this cycle and of
+  // the two before are taken.
+  function void check_port(longint unsigned cycle);
+    longint limit = longint'(dies[0].probe.die_limit);
+    longint seen;
+    bit plausible;
+    port_checks++;
+    foreach (socket_hist[i]) begin
+      longint want = (socket_hist[i] > r_model) ? socket_hist[i] - r_model : 0;
+      if (limit == want) return;
+    end
+    seen = port_r(socket_hist[1], limit);
+    plausible = seen > r_model && peer_valid && split_gives(seen);
+    checks++;
+    if (!plausible)
+      error($sformatf("primary die limit %0.3f W in cycle %0d gives R %0.3f W, the model of R from the messages is %0.3f W (S %0.3f W)",
+                      watts(limit), cycle, watts(seen), watts(r_model), watts(socket_hist[1])));
+    else raises++;
+    // Follow the port from here on, a raise took effect at the end of the cycle before
+    if (seen > r_model) raise_r(seen, cycle - 1, plausible ? "a split above R" : "an unexplained rise");
+    else r_model = seen;
+    request_cut(cycle);
+  endfunction
+
+  // A raise sets R to G: some input set in the grant window splits to it
+  function bit split_gives(longint value);
+    foreach (hist[i]) begin
+      longint unsigned ends = (i + 1 < hist.size()) ? hist[i+1].from : now_cycle + 1;
+      kpc_split_out_t out;
+      real err;
+      if (!hist[i].peer || ends + grant_window < now_cycle) continue;
+      out = kpc_split_ref::split(hist[i].in);
+      err = real'(value) - out.grant;
+      if (err < 0.0) err = -err;
+      if (err <= tolerance * real'(hist[i].in.socket)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void raise_r(longint value, longint unsigned cycle, string cause);
+    if (value > r_model) begin
+      r_rise_cycle = cycle;
+      r_rise_from = r_model;
+      r_rise_cause = cause;
+    end
+    r_model = value;
+  endfunction
+
+  // Request a cut when R stands above the R of the newest start, from a cycle on
+  function void request_cut(longint unsigned from);
+    if (!r_read_valid || cut_request || r_model <= r_read || dies[0].in_reset()) return;
+    cut_request = 1'b1;
+    request_cycle = from;
+    request_ready = 0;
+    request_late = 1'b0;
+  endfunction
+
+  // Starts of the primary's allocator in a cycle, against R before its events
+  function void primary_starts(longint unsigned cycle, bit was_primary);
+    virtual kpc_die_probe_if p = dies[0].probe;
+    kpc_die_limits lim = monitor.limits[0];
+    kpc_timebase_watch tb = monitor.timebase[0];
+    longint unsigned next = tb.last_strobe + tb.period_in_force;
+    bit started = lim.cuts != last_cuts0;
+    bit room = tb.strobe_seen && cycle + 2048 <= next;
+    bit can_start;
+    last_cuts0 = lim.cuts;
+    now_cycle = cycle;
+    if (dies[0].in_reset() || !was_primary) return;
+
+    // Boundary
+    if (p.period === 1'b1 && p.cap_en === 1'b1) begin
+      r_read = r_model;
+      r_read_valid = 1'b1;
+      cut_request = 1'b0;
+      return;
+    end
+
+    // Cut
+    if (p.cut === 1'b1 && !started) begin
+      primary_cut_ignored++;
+      checks++;
+      if (p.busy === 1'b1) error($sformatf("primary cut requested in cycle %0d while its allocator is busy", cycle));
+    end
+    if (started) begin
+      primary_cuts++;
+      checks++;
+      if (!cut_request)
+        error($sformatf("primary cut in cycle %0d with R %0.3f W, and R has not risen above the %0.3f W that its newest allocation read",
+                        cycle, watts(r_model), watts(r_read)));
+      else if (r_model <= r_read) primary_cuts_fallen++;
+      checks++;
+      if (!room)
+        error($sformatf("primary cut in cycle %0d, %0d cycles before the boundary in cycle %0d", cycle, next - cycle, next));
+      if (cut_request && cycle - request_cycle > worst_cut_wait) worst_cut_wait = cycle - request_cycle;
+      if (cut_request && request_ready > worst_cut_ready) worst_cut_ready = request_ready;
+      r_read = r_model;
+      cut_request = 1'b0;
+      return;
+    end
+
+    // A request must start in the first cycle that allows it, with a few cycles of slack
+    can_start = p.cap_en === 1'b1 && p.period !== 1'b1 && p.busy !== 1'b1 && lim.current && room;
+    if (cut_request && cycle >= request_cycle && can_start) begin
+      request_ready++;
+      checks++;
+      if (request_ready > cut_slack && !request_late) begin
+        request_late = 1'b1;
+        error($sformatf("primary cut requested by R rising to %0.3f W (from %s, read R %0.3f W) in cycle %0d has not started by cycle %0d, with its start conditions met for %0d cycles",
+                        watts(r_model), r_rise_cause, watts(r_read), request_cycle, cycle, request_ready));
+      end
+    end
+  endfunction
+
+  // A new grant shows on the primary's transmit port in the cycle after its decision
+  function void outstanding_grant(longint unsigned cycle);
+    d2d_tx_req_t req = dies[0].vif.d2d_tx_req;
+    if (dies[0].quiet() || last_role[0] != D2dRolePrimary) return;
+    if (req.valid !== 1'b1 || req.msg.kind != MsgGrant) return;
+    // A copy of the acknowledged grant may still show while the buffer drops it
+    if ((out_valid || out_acked) && req.msg.tag == out_tag && longint'(req.msg.value) == out_value) return;
+    out_valid = 1'b1;
+    out_acked = 1'b0;
+    out_tag = req.msg.tag;
+    out_value = req.msg.value;
+  endfunction
+
+  // A report taken by the primary in a cycle, after the grants decided before it
+  function void take_report(kpc_link_msg_t m, longint unsigned cycle);
+    longint holding = m.msg.value;
+    reports_rx++;
+    report_rx_cycles.push_back(cycle);
+    if (!peer_valid) tag_counter = m.msg.tag;
+    if (have_grant && !acked && m.msg.tag == last_tag && longint'(m.msg.value) == last_value) begin
+      acked = 1'b1;
+      ack_cycle = cycle;
+    end
+
+    // Reservation table
+    if (!peer_valid) begin
+      r_model = holding;
+      out_valid = 1'b0;
+    end else if (out_valid && m.msg.tag == out_tag && holding == out_value) begin
+      r_model = holding;
+      out_valid = 1'b0;
+      out_acked = 1'b1;
+    end else if (out_valid) begin
+      if (holding > r_model) raise_r(holding, cycle, "a report");
+    end else begin
+      if (holding > r_model) raise_r(holding, cycle, "a report");
+      else r_model = holding;
+    end
+
+    report_tag = m.msg.tag;
+    peer_valid = 1'b1;
+    cur.guar_secondary = m.msg.guar;
+    cur.demand_secondary = m.msg.demand;
+    push_inputs(cycle);
   endfunction
 
   // An outstanding grant must be queued again one resend interval after its
@@ -199,14 +441,14 @@ class kpc_xchg_checker extends kpc_link_observer;
         error($sformatf("secondary boundary in cycle %0d reads a die limit of %0.3f W (L %0.3f W), the latest grant is %0.3f W (L %0.3f W)",
                         cycle, watts(p.die_limit), watts(seen), watts(latest_grant), watts(want)));
     end else if (active && p.cut === 1'b1 && p.cap_en === 1'b1 && p.busy !== 1'b1) begin
-      longint unsigned next = dies[1].regs.last_strobe + monitor.period_cycles;
+      longint unsigned next = monitor.timebase[1].last_strobe + monitor.timebase[1].period_in_force;
       cuts_checked++;
       checks++;
       if (seen != want)
         error($sformatf("secondary cut in cycle %0d reads a die limit of %0.3f W (L %0.3f W), the latest grant is %0.3f W (L %0.3f W)",
                         cycle, watts(p.die_limit), watts(seen), watts(latest_grant), watts(want)));
       checks++;
-      if (dies[1].regs.strobe_seen && cycle + 2048 > next)
+      if (monitor.timebase[1].strobe_seen && cycle + 2048 > next)
         error($sformatf("secondary cut in cycle %0d, %0d cycles before the boundary in cycle %0d", cycle, next - cycle, next));
     end
     if (grant_arriving) latest_grant = arriving_grant;
@@ -214,7 +456,10 @@ class kpc_xchg_checker extends kpc_link_observer;
   endfunction
 
   virtual function void link_changed(bit up, longint unsigned cycle);
-    if (!up) invalidate_peer(cycle);
+    if (!up) begin
+      invalidate_peer(cycle);
+      fell_now = 1'b1;
+    end
     else begin
       link_up_cycle = cycle;
       waiting_first_report = 1'b1;
@@ -258,18 +503,7 @@ class kpc_xchg_checker extends kpc_link_observer;
     end
     if (m.msg.kind != MsgReport || m.from != 1) return;
     if (dies[0].regs.act.role != D2dRolePrimary || dies[0].quiet()) return;
-    reports_rx++;
-    report_rx_cycles.push_back(cycle);
-    if (!peer_valid) tag_counter = m.msg.tag;
-    if (have_grant && !acked && m.msg.tag == last_tag && longint'(m.msg.value) == last_value) begin
-      acked = 1'b1;
-      ack_cycle = cycle;
-    end
-    report_tag = m.msg.tag;
-    peer_valid = 1'b1;
-    cur.guar_secondary = m.msg.guar;
-    cur.demand_secondary = m.msg.demand;
-    push_inputs(cycle);
+    rx_now.push_back(m);
   endfunction
 
   // Check a grant against the reference split of every input set in force in its window
@@ -416,6 +650,9 @@ class kpc_xchg_checker extends kpc_link_observer;
   endfunction
 
   function void figures(string tag);
+    $display("FIGURE %s: primary R followed through the die-limit port in %0d cycles with %0d raises; %0d primary cuts (%0d after R fell back), %0d cut requests ignored by the allocator, %0d cut publishes, longest wait from R's rise to the cut %0d cycles, at most %0d cycles with the start conditions met (slack %0d)",
+             tag, port_checks, raises, primary_cuts, primary_cuts_fallen, primary_cut_ignored, primary_cut_publishes,
+             worst_cut_wait, worst_cut_ready, cut_slack);
     $display("FIGURE %s: %0d grants checked against the reference split, worst %0.3f%% of S at cycle %0d (target at most %0.1f%%), inputs at most %0d cycles old; %0d grants, %0d resends, %0d reports sent, %0d received; %0d secondary boundaries and %0d cuts checked against the latest grant",
              tag, grants_checked, 100.0 * worst_grant_err, worst_grant_cycle, 100.0 * tolerance, worst_grant_age, grants,
              resends, reports_sent, reports_rx, boundaries_checked, cuts_checked);

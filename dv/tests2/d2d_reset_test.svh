@@ -6,6 +6,13 @@ class d2d_reset_base extends d2d_test_base;
   longint peer_reserve = 80 * 1024;
   longint uncapped = 60 * 1024;
 
+  // A rise of R reaches the primary's budgets within the link latency and
+  // 3,072 cycles (2,048 of waiting and one cut)
+  localparam longint unsigned RaiseBound = 3_072;
+  bit              raise_done = 1'b0;
+  longint unsigned raise_cycle = 0;
+  longint unsigned raise_fit = 0;
+
   function new(kpc_tb2_env env, string name, int unsigned target);
     super.new(env, name);
     this.target = target;
@@ -27,6 +34,45 @@ class d2d_reset_base extends d2d_test_base;
     d.axi.read(RegId, data, st);
     acc = d.axi.last_read;
     d.axi.valid_delay_max = saved;
+  endtask
+
+  // Wait for the next link-down, then measure how long the primary's published
+  // budgets stay above S - R after R's rise
+  task automatic watch_raise(string what);
+    int unsigned falls = env.link.falls;
+    longint r_new, need, budgets;
+    longint unsigned last;
+    raise_done = 1'b0;
+    raise_fit = 0;
+    while (env.link.falls == falls) @(env.sampled);
+    @(env.sampled);
+    raise_cycle = env.xchg.r_rise_cycle;
+    r_new = env.xchg.r_model;
+    budgets = kpc_budget_monitor::budget_sum(env.dies[0].probe);
+    need = (env.monitor.socket > r_new) ? env.monitor.socket - r_new : 0;
+    progress($sformatf("%s: link down, R rose from %0.3f to %0.3f W in cycle %0d (%s), primary budgets %0.3f W against S - R %0.3f W",
+                       what, watts(env.xchg.r_rise_from), watts(r_new), raise_cycle, env.xchg.r_rise_cause,
+                       watts(budgets), watts(need)));
+    check(env.xchg.r_rise_cause == "link-down" && r_new >= peer_reserve && raise_cycle + 2 >= env.link.last_fall,
+          $sformatf("%s: R %0.3f W after the link-down in cycle %0d, expected a rise to at least the peer reserve %0.3f W",
+                    what, watts(r_new), env.link.last_fall, watts(peer_reserve)));
+    check(budgets > need, $sformatf("%s: the primary's budgets already fit S - R, the case needs them above it", what));
+    last = raise_cycle + 2 * period_cycles;
+    while (env.cycle < last) begin
+      longint s_minus_r = (env.monitor.socket > env.xchg.r_model) ? env.monitor.socket - env.xchg.r_model : 0;
+      if (!env.dies[0].in_reset() && kpc_budget_monitor::budget_sum(env.dies[0].probe) <= s_minus_r) begin
+        raise_fit = env.cycle;
+        break;
+      end
+      @(env.sampled);
+    end
+    check(raise_fit != 0 && raise_fit <= raise_cycle + env.link.latency + RaiseBound,
+          $sformatf("%s: primary budgets within S - R only from cycle %0d, R rose in cycle %0d, bound %0d cycles (latency %0d + %0d)",
+                    what, raise_fit, raise_cycle, env.link.latency + RaiseBound, env.link.latency, RaiseBound));
+    $display("FIGURE %s: primary budgets within S - R %0d cycles after R rose to %0.3f W (bound %0d, latency %0d + %0d)",
+             what, (raise_fit == 0) ? -1 : longint'(raise_fit - raise_cycle), watts(r_new),
+             env.link.latency + RaiseBound, env.link.latency, RaiseBound);
+    raise_done = 1'b1;
   endtask
 
   // Program a die as it was before its reset, with capping off
@@ -90,6 +136,10 @@ class d2d_reset_base extends d2d_test_base;
     end
     env.link.inject_msg[target] = inject;
     env.link.inject_armed[target] = 1'b1;
+    if (target == 1)
+      fork
+        watch_raise("secondary reset");
+      join_none
     progress($sformatf("reset die %0d alone with %0d messages in flight (point %0d)", target,
                        env.link.flight[0].size() + env.link.flight[1].size(), mode));
     fork
@@ -161,6 +211,21 @@ class d2d_reset_base extends d2d_test_base;
     check(reached != 0 && reached <= cap_cycle + 4 * period_cycles,
           $sformatf("split not converged within 4 control periods of capping on the reset die (%s)", reference_image()));
     check_claims("after the reset");
+    if (target == 1) begin
+      while (!raise_done) @(env.sampled);
+    end else begin
+      // A link-down alone raises R to the peer reserve as well
+      wait_boundary(0, at);
+      env.wait_cycles($urandom_range(3_000, 30_000));
+      progress("link down for 8,000 cycles");
+      fork
+        watch_raise("link-down");
+      join_none
+      env.link.down(8_000);
+      while (!raise_done) @(env.sampled);
+      wait_reference(env.link.last_fall, 5 * period_cycles, period_cycles / 4, reached);
+      check(reached != 0, $sformatf("no convergence after the link-down (%s)", reference_image()));
+    end
     wait_boundaries(0, 1);
     final_figures($sformatf("reset of die %0d", target));
     $display("FIGURE reset of die %0d: link up %0d cycles after the reset ended, first report %0d cycles after capping on the reset die (%0.3f periods, bound %0.3f), split converged %0.3f control periods after capping on (target at most 4)",
