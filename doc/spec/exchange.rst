@@ -243,7 +243,9 @@ reads the new R. A primary cut counts as an allocation for the reservation in
 force: it records the R it read when it starts, and its publish makes that R
 the R of the published budgets. A request is dropped when a boundary or a cut
 starts, because that run reads the newest R, and a later rise of R requests a
-new cut. The publish of a cut changes no claims and starts no split, but a
+new cut. A request is also dropped when R falls back to or below the R of the
+newest allocation before the cut starts, for example after a report that
+lowers R. The publish of a cut changes no claims and starts no split, but a
 grant that waits for a publish is decided again after it.
 
 So a report that raises R (a secondary that disables its capping or resets),
