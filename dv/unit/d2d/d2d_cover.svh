@@ -63,6 +63,12 @@ typedef enum int {
   CovCutDeferred,
   CovCutCancelled,
 
+  // Cuts of the primary
+  CovPriCut,
+  CovPriCutDropped,
+  CovPriCutRoom,
+  CovPriCutFallBack,
+
   // Link-down by phase
   CovDownIdle,
   CovDownOutstanding,
@@ -173,6 +179,15 @@ class d2d_cover;
     }
   endgroup
 
+  covergroup cg_d2d_pri_cut with function sample(d2d_cov_e item);
+    cp_pri_cut: coverpoint item {
+      bins started = {CovPriCut};
+      bins dropped_at_boundary = {CovPriCutDropped};
+      bins deferred_for_room = {CovPriCutRoom};
+      bins dropped_at_fall = {CovPriCutFallBack};
+    }
+  endgroup
+
   covergroup cg_d2d_link_down with function sample(d2d_cov_e item);
     cp_phase: coverpoint item {
       bins idle = {CovDownIdle};
@@ -208,6 +223,7 @@ class d2d_cover;
     cg_d2d_grant = new;
     cg_d2d_take = new;
     cg_d2d_cut = new;
+    cg_d2d_pri_cut = new;
     cg_d2d_link_down = new;
     cg_d2d_window = new;
     item = item.first();
@@ -230,6 +246,7 @@ class d2d_cover;
     else if (item <= CovSilent) cg_d2d_grant.sample(item);
     else if (item <= CovTakeAtPublish) cg_d2d_take.sample(item);
     else if (item <= CovCutCancelled) cg_d2d_cut.sample(item);
+    else if (item <= CovPriCutFallBack) cg_d2d_pri_cut.sample(item);
     else if (item <= CovDownTransfer) cg_d2d_link_down.sample(item);
     else cg_d2d_window.sample(item);
   endfunction

@@ -562,6 +562,15 @@ package d2d_tb_pkg;
     longint           d_step;
     longint           last_publish;
 
+    // Cut of the primary after a rise of R
+    bit               cut_req;
+    longint           cut_req_at;
+    bit               cut_room;
+    longint           cuts;
+    longint           cut_started;
+    longint           cut_published;
+    longint           cut_dropped;
+
     // Liveness of a needed grant
     bit               need_check;
     longint           need_since;
@@ -605,6 +614,10 @@ package d2d_tb_pkg;
       bound_grants = 0;
       raise_held = 1'b0;
       tag_held = 1'b0;
+      cuts = 0;
+      cut_started = -1;
+      cut_published = -1;
+      cut_dropped = -1;
       reset_state();
       active = 1'b0;
     endfunction
@@ -636,6 +649,8 @@ package d2d_tb_pkg;
       r_pub = 0;
       r_pub_v = 1'b1;
       run_v = 1'b0;
+      cut_req = 1'b0;
+      cut_room = 1'b0;
       flag = 1'b0;
       out_v = 1'b0;
       out_tag = 0;
@@ -661,6 +676,29 @@ package d2d_tb_pkg;
       if (r_pub_v) v = min2(v, r_pub);
       if (run_v) v = min2(v, r_run);
       return v;
+    endfunction
+
+    // R read by the running allocation or cut, otherwise by the published one
+    function longint newest();
+      if (run_v) return r_run;
+      if (r_pub_v) return r_pub;
+      return 0;
+    endfunction
+
+    // Request a cut when R has risen above the R of the newest run, and drop the request when
+    // R falls back to it
+    function void rise(longint from);
+      if (r <= newest()) begin
+        if (cut_req) cov.hit(CovPriCutFallBack);
+        cut_req = 1'b0;
+        return;
+      end
+      if (r <= from) return;
+      if (!cut_req) begin
+        cut_req_at = now;
+        cut_room = 1'b0;
+      end
+      cut_req = 1'b1;
     endfunction
 
     // Split inputs from a cycle on. A report, a publish or a change of S starts a split;
@@ -828,7 +866,12 @@ package d2d_tb_pkg;
       void'(split_matches(g, p.cycle, "raise of R to", match));
       cov.hit(CovRaise);
       if (out_v) cov.hit(CovRaiseOutstanding);
-      r = g;
+      begin
+        longint from;
+        from = r;
+        r = g;
+        rise(from);
+      end
       raise = 1'b1;
     endfunction
 
@@ -924,6 +967,7 @@ package d2d_tb_pkg;
           if (r > s) cov.hit(CovPrimaryAtZero);
         end
       end
+      if (!act_cycle) check_cut(o, p);
 
       // Transmit port
       tally.checks += 2;
@@ -1019,20 +1063,40 @@ package d2d_tb_pkg;
       end
       if (!raise) raise_held = 1'b0;
 
-      // Publish and boundary
-      if (o.done) begin
+      // Publish, of a boundary allocation or a cut
+      if (o.done || o.cut_done) begin
         last_publish = now;
         if (run_v) begin
           r_pub = r_run;
           r_pub_v = 1'b1;
         end
+        if (o.cut_done) cut_published = now;
         run_v = 1'b0;
+      end
+      if (o.done) begin
         own_guar = o.claim_guar;
         own_dem = o.claim_total;
+      end
+
+      // A boundary or a cut reads the newest R and drops the request
+      if (o.period) begin
+        if (cut_req) begin
+          cov.hit(CovPriCutDropped);
+          if (cut_room) cov.hit(CovPriCutRoom);
+          cut_dropped = now;
+        end
+        cut_req = 1'b0;
       end
       if (o.period && o.cap_en) begin
         r_run = r;
         run_v = 1'b1;
+      end
+      if (o.cut) cut_req = 1'b0;
+      if (o.cut_taken) begin
+        r_run = r;
+        run_v = 1'b1;
+        cuts++;
+        cut_started = now;
       end
 
       // Link-down
@@ -1073,6 +1137,7 @@ package d2d_tb_pkg;
         peer_dem = longint'(o.rx.msg.demand);
         since_report = 0;
       end
+      rise(d_r);
 
       // Record the split inputs
       if (s != last_s || snaps.size() == 0)
@@ -1086,6 +1151,38 @@ package d2d_tb_pkg;
       last_ws = int'(o.regs.weight_secondary);
 
       check_need(o);
+    endfunction
+
+    // A cut starts in the first cycle the start conditions hold while a request waits, and
+    // reads S - R with R as it stands at the start of the cycle
+    function void check_cut(die_obs o, die_obs p);
+      tally.checks++;
+      if (o.cut) begin
+        tally.checks += 6;
+        if (!cut_req)
+          fail($sformatf("cut with no rise of R waiting (R %0d, newest run read %0d)", r,
+                         newest()));
+        if (!o.cap_en) fail("cut with capping disabled");
+        if (o.busy) fail("cut while the allocator is busy");
+        if (o.period) fail("cut in a period strobe cycle");
+        if (o.remaining < CutGuard)
+          fail($sformatf("cut with %0d cycles left before the boundary", o.remaining));
+        if (!o.cut_taken && o.cap_en && !o.busy && !o.period)
+          fail("cut before a boundary allocation published in this period");
+        if (longint'(o.die_limit) != sat_sub(p.s, r) && longint'(o.die_limit) != sat_sub(o.s, r))
+          fail($sformatf("die limit %s at the cut, expected S %s - R %s", watts(o.die_limit),
+                         watts(o.s), watts(r)));
+        cov.hit(CovPriCut);
+        return;
+      end
+      if (!cut_req || !o.cap_en || o.busy || o.period || !o.cut_ok) return;
+      if (o.remaining < CutGuard) begin
+        cut_room = 1'b1;
+        return;
+      end
+      fail($sformatf("cut not started with the allocator idle (R %s risen in cycle %0d above %s, %0d cycles left)",
+                     watts(r), cut_req_at, watts(newest()), o.remaining));
+      cut_req = 1'b0;
     endfunction
 
     // Oversubscription status and event against the latest settled split
@@ -1441,6 +1538,11 @@ package d2d_tb_pkg;
     longint           pub_start;
     longint           pub_r;
     bit               pub_v;
+    bit               rec_v;
+    bit               cut_seen;
+    longint           cut_lo;
+    longint           cut_hi;
+    longint           cut_checks;
 
     bit               fall_open;
     longint           fall_cycle;
@@ -1469,6 +1571,7 @@ package d2d_tb_pkg;
       windows_uncap = 0;
       longest_fall = 0;
       longest_uncap = 0;
+      cut_checks = 0;
       fall_bound = 30000;
       uncap_bound = 12000;
       clear();
@@ -1488,6 +1591,8 @@ package d2d_tb_pkg;
       p_epoch = 0;
       s_capped = 1'b0;
       pub_v = 1'b0;
+      rec_v = 1'b0;
+      cut_seen = 1'b0;
       fall_open = 1'b0;
       uncap_open = 1'b0;
       heard = 1'b0;
@@ -1526,15 +1631,39 @@ package d2d_tb_pkg;
         p_bounded = 1'b0;
       end
       if (op.period && op.cap_en) begin
+        rec_v = 1'b1;
         rec_start = now;
         rec_r = pchk.d_r;
         p_run_epoch = p_epoch;
       end
-      if (op.done) begin
+
+      // A run that started before this checker saw both roles counts for nothing
+      if (op.done || op.cut_done) begin
         pub_start = rec_start;
         pub_r = rec_r;
-        pub_v = 1'b1;
-        if (op.cap_en && p_run_epoch == p_epoch) p_bounded = 1'b1;
+        pub_v = rec_v;
+        rec_v = 1'b0;
+        if (op.done && op.cap_en && p_run_epoch == p_epoch) p_bounded = 1'b1;
+      end
+
+      // A cut of the primary publishes S - R of its read
+      if (op.cut_done && cut_seen) begin
+        cut_seen = 1'b0;
+        cut_checks++;
+        tally.checks++;
+        if (palloc.limit_pub < cut_lo || palloc.limit_pub > cut_hi)
+          tally.fail($sformatf("safety: primary limit %s after its cut, expected S - R %s of the R %s it read",
+                               watts(palloc.limit_pub), watts(cut_hi), watts(pub_r)));
+      end
+
+      // A cut may start in the cycle of a publish
+      if (op.cut_taken) begin
+        cut_seen = 1'b1;
+        rec_v = 1'b1;
+        rec_start = now;
+        rec_r = pchk.d_r;
+        cut_lo = sat_sub(min2(op.s, pp.s), rec_r);
+        cut_hi = sat_sub(max2(op.s, pp.s), rec_r);
       end
       if (schk.bounded) s_capped = 1'b1;
 
@@ -1567,9 +1696,8 @@ package d2d_tb_pkg;
       end
 
       // Windows close at a primary publish
-      if (op.done && pub_v) begin
-        if (fall_open && pub_start > fall_cycle && pub_r >= sec_use &&
-            (pub_r <= s || !schk.bounded)) begin
+      if ((op.done || op.cut_done) && pub_v) begin
+        if (op.done && fall_open && pub_start > fall_cycle && pub_r >= sec_use && pub_r <= s) begin
           fall_open = 1'b0;
           longest_fall = max2(longest_fall, now - fall_cycle);
         end

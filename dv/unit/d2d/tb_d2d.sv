@@ -974,7 +974,9 @@ module tb_d2d;
                 "case 11: first report with a zero split did not leave R at 0");
     wait_strobe(DieA);
     wait_done(DieA);
-    run(5);
+
+    // Leave too little room for a cut, so that the raise waits for the boundary
+    while (obs[DieA].remaining > CutGuard - SplitWindow - 100 && !late()) cycle();
     send_report(DieA, 0, 0, 10 * Watt, 50 * Watt);
     run(SplitWindow);
     expect_true(pchk[DieA].raise && pchk[DieA].r == 45 * Watt, $sformatf(
@@ -1277,6 +1279,174 @@ module tb_d2d;
     end_test();
   endtask
 
+  // Wait for the allocator to be idle after its boundary publish, with lo to hi cycles left
+  task automatic wait_room(int d, int lo, int hi);
+    while (!(!alloc[d].running && alloc[d].cut_ok && obs[d].remaining >= lo &&
+             obs[d].remaining <= hi) && !late())
+      cycle();
+  endtask
+
+  // Acknowledge the outstanding grant of the scripted secondary, then let the split settle
+  task automatic ack_scripted(longint demand);
+    if (pchk[DieA].out_v)
+      send_report(DieA, pchk[DieA].out_tag, pchk[DieA].out_val, 10 * Watt, demand);
+    run(SplitWindow);
+  endtask
+
+  // Acknowledge, then publish a boundary allocation that reads the settled R
+  task automatic rest_scripted(longint demand);
+    ack_scripted(demand);
+    wait_strobe(DieA);
+    wait_done(DieA);
+  endtask
+
+  // Cuts of the primary after a rise of R, on a scripted secondary and then on a linked one
+  task automatic test_primary_cut();
+    longint cuts;
+    longint grants;
+    longint rooms;
+    longint start;
+    longint strobe_at;
+    longint latency;
+    longint window;
+    bit     seen;
+    begin_test("cuts of the primary after a rise of R", 40);
+    start_script(DieA, RolePrimary);
+    plat_value[DieA] = 100 * Watt;
+    set_claims(DieA, 20 * Watt, 40 * Watt);
+    mgmt[DieA].pend_next.peer_reserve = pwr_t'(80 * Watt);
+    wait_done(DieA);
+    send_report(DieA, 0, 40 * Watt, 10 * Watt, 20 * Watt);
+    wait_strobe(DieA);
+    wait_done(DieA);
+    run(SplitWindow);
+    expect_true(pchk[DieA].r == 40 * Watt && !pchk[DieA].out_v,
+                $sformatf("primary cut: R settled at %s, expected 40 W", watts(pchk[DieA].r)));
+
+    // A rise while the boundary allocation runs is cut after its publish
+    note("rise of R while a boundary allocation runs");
+    wait_strobe(DieA);
+    run(3);
+    cuts = pchk[DieA].cuts;
+    send_report(DieA, pchk[DieA].rtag, 50 * Watt, 10 * Watt, 20 * Watt);
+    expect_true(alloc[DieA].running && pchk[DieA].cut_req,
+                "primary cut: no request after R rose during the allocation");
+    wait_done(DieA);
+    start = obs[DieA].cycle;
+    run(2);
+    expect_true(pchk[DieA].cuts == cuts + 1 && pchk[DieA].cut_started - start <= 1, $sformatf(
+                "primary cut: %0d cuts, the last in cycle %0d, for a publish in cycle %0d",
+                pchk[DieA].cuts - cuts, pchk[DieA].cut_started, start));
+    while (alloc[DieA].running && !late()) cycle();
+    expect_true(alloc[DieA].limit_pub == 50 * Watt, $sformatf(
+                "primary cut: limit %s after the cut, expected S 100 W - R 50 W",
+                watts(alloc[DieA].limit_pub)));
+    rest_scripted(20 * Watt);
+
+    // A fall of R back to the R of the running allocation drops the request
+    note("rise of R and fall back during a boundary allocation");
+    wait_strobe(DieA);
+    run(3);
+    cuts = pchk[DieA].cuts;
+    send_report(DieA, pchk[DieA].rtag, 50 * Watt, 10 * Watt, 40 * Watt);
+    expect_true(pchk[DieA].cut_req, "primary cut: no request after R rose during the allocation");
+    run(5);
+    send_report(DieA, pchk[DieA].rtag, 40 * Watt, 10 * Watt, 20 * Watt);
+    expect_true(alloc[DieA].running && !pchk[DieA].cut_req && pchk[DieA].r == 40 * Watt,
+                "primary cut: request not dropped after R fell back");
+    wait_done(DieA);
+    run(2);
+    expect_true(pchk[DieA].cuts == cuts, $sformatf(
+                "primary cut: %0d cuts after R rose and fell back during the allocation",
+                pchk[DieA].cuts - cuts));
+    rest_scripted(20 * Watt);
+
+    // With less than 2,048 cycles left the boundary takes the rise
+    note("rise of R with too little room before the boundary");
+    wait_room(DieA, CutGuard - 600, CutGuard - 500);
+    cuts = pchk[DieA].cuts;
+    rooms = cov.count(CovPriCutRoom);
+    send_report(DieA, pchk[DieA].rtag, 50 * Watt, 10 * Watt, 20 * Watt);
+    expect_true(pchk[DieA].cut_req, "primary cut: no request after R rose before the boundary");
+    wait_strobe(DieA);
+    expect_true(pchk[DieA].cuts == cuts, "primary cut: cut with less than 2,048 cycles left");
+    expect_true(pchk[DieA].cut_dropped == obs[DieA].cycle && !pchk[DieA].cut_req &&
+                cov.count(CovPriCutRoom) == rooms + 1,
+                "primary cut: request not deferred for room and dropped at the boundary");
+    expect_true(obs[DieA].die_limit == 50 * Watt, $sformatf(
+                "primary cut: boundary after the rise reads %s, expected 50 W",
+                watts(obs[DieA].die_limit)));
+    wait_done(DieA);
+    rest_scripted(20 * Watt);
+
+    // The cut publishes the raised R, so that the raising grant leaves before the boundary
+    note("raise for a grant, sent after the cut");
+    wait_room(DieA, CutGuard + SplitWindow + 200, max_period());
+    strobe_at = obs[DieA].cycle + obs[DieA].remaining;
+    cuts = pchk[DieA].cuts;
+    grants = pchk[DieA].grants;
+    send_report(DieA, pchk[DieA].rtag, 40 * Watt, 10 * Watt, 60 * Watt);
+    wait_grant(DieA, CutGuard, seen);
+    expect_true(seen && pchk[DieA].out_val == 60 * Watt && pchk[DieA].raises != 0, $sformatf(
+                "primary cut: grant %s after the raise, expected 60 W", watts(pchk[DieA].out_val)));
+    expect_true(pchk[DieA].cuts == cuts + 1 && pchk[DieA].cut_published < pchk[DieA].grant_cycle &&
+                pchk[DieA].grant_cycle < strobe_at, $sformatf(
+                "primary cut: grant in cycle %0d, cut published in cycle %0d, boundary in cycle %0d",
+                pchk[DieA].grant_cycle, pchk[DieA].cut_published, strobe_at));
+    ack_scripted(60 * Watt);
+    send_report(DieA, pchk[DieA].rtag, 60 * Watt, 10 * Watt, 20 * Watt);
+    run(SplitWindow);
+    rest_scripted(20 * Watt);
+
+    // Link-down raises R to the peer reservation of 80 W
+    note("link-down raising R to the peer reservation");
+    wait_room(DieA, CutGuard + 1200, max_period());
+    strobe_at = obs[DieA].cycle + obs[DieA].remaining;
+    cuts = pchk[DieA].cuts;
+    script_link[DieA] = 1'b0;
+    run(4);
+    expect_true(pchk[DieA].r == 80 * Watt && pchk[DieA].cuts == cuts + 1,
+                $sformatf("primary cut: R %s and %0d cuts after the link-down",
+                          watts(pchk[DieA].r), pchk[DieA].cuts - cuts));
+    while (alloc[DieA].running && !late()) cycle();
+    expect_true(alloc[DieA].limit_pub == 20 * Watt && obs[DieA].cycle < strobe_at, $sformatf(
+                "primary cut: limit %s in cycle %0d after the link-down, expected 20 W before cycle %0d",
+                watts(alloc[DieA].limit_pub), obs[DieA].cycle, strobe_at));
+    script_link[DieA] = 1'b1;
+    run(10);
+    send_report(DieA, pchk[DieA].rtag, 40 * Watt, 10 * Watt, 20 * Watt);
+    run(period_len[DieA]);
+
+    // Secondary capping disabled just after a primary boundary
+    note("secondary capping disabled after a primary boundary");
+    start_linked(DieA, 3, 8);
+    plat_value[pri] = 100 * Watt;
+    plat_value[sec] = 200 * Watt;
+    mgmt[sec].pend_next.uncapped_draw = pwr_t'(70 * Watt);
+    set_claims(pri, 20 * Watt, 40 * Watt);
+    set_claims(sec, 20 * Watt, 40 * Watt);
+    settle(6 * period_len[pri]);
+    wait_strobe(pri);
+    run(3);
+    cuts = pchk[pri].cuts;
+    mgmt[sec].cap_en = 1'b0;
+    while (!safety.uncap_open && !late()) cycle();
+    while (safety.uncap_open && !late()) cycle();
+    latency = safety.heard_cycle - safety.uncap_cycle;
+    window = obs[pri].cycle - safety.uncap_cycle;
+    $display("directed: capping disabled after a boundary, report latency %0d, window %0d cycles, bound %0d",
+             latency, window, latency + CutGuard + AllocMax);
+    expect_true(pchk[pri].cuts > cuts && window <= latency + CutGuard + AllocMax, $sformatf(
+                "primary cut: uncapped window of %0d cycles, %0d cuts", window,
+                pchk[pri].cuts - cuts));
+    expect_true(alloc[pri].limit_pub <= 30 * Watt, $sformatf(
+                "primary cut: limit %s with the secondary uncapped at 70 W of 100 W",
+                watts(alloc[pri].limit_pub)));
+    mgmt[sec].cap_en = 1'b1;
+    settle(6 * period_len[pri]);
+    end_test();
+  endtask
+
   // Random traffic
 
   function automatic bit rare(int per_100k);
@@ -1545,6 +1715,7 @@ module tb_d2d;
     test_primary_collisions();
     test_secondary_collisions();
     test_link_phases();
+    test_primary_cut();
     $display("directed: done at cycle %0d, %0d checks, %0d errors", now, tally.checks, tally.errors);
     $fflush();
 
@@ -1558,11 +1729,12 @@ module tb_d2d;
                d, pchk[d].grants, pchk[d].exact_grants, pchk[d].approx_grants,
                pchk[d].bound_grants, pchk[d].raises, schk[d].reports, alloc[d].cuts_taken,
                alloc[d].cuts_ignored, pchk[d].worst_err);
+    for (int d = 0; d < 2; d++) $display("die %0d: %0d cuts as the primary", d, pchk[d].cuts);
     for (int d = 0; d < 2; d++)
       if (pchk[d].worst_text != "") $display("die %0d: worst split error for %s", d, pchk[d].worst_text);
-    $display("safety: %0d rule checks, %0d reservation checks, %0d fall windows (longest %0d), %0d uncapped windows (longest %0d)",
-             safety.rule_checks, safety.cover_checks, safety.windows_fall, safety.longest_fall,
-             safety.windows_uncap, safety.longest_uncap);
+    $display("safety: %0d rule checks, %0d reservation checks, %0d primary cut limits, %0d fall windows (longest %0d), %0d uncapped windows (longest %0d)",
+             safety.rule_checks, safety.cover_checks, safety.cut_checks, safety.windows_fall,
+             safety.longest_fall, safety.windows_uncap, safety.longest_uncap);
     holes = cov.report();
     tally.summary();
     tally.require(holes == 0, $sformatf("%0d cover points never reached", holes));
