@@ -457,9 +457,11 @@ reset, outside two windows.
   allocation or cut that read R at or above the uncapped-draw bound, after a
   report sent after the disable has arrived. A report sent before the disable
   may still lower R in the meantime. When no report is lost, the window is
-  the report's latency plus at most 2,048 cycles of waiting for the
-  allocator or for room before the boundary, and one allocation time (1,024
-  cycles), which is well within one control period.
+  the report's latency plus at most 4,096 cycles: up to 1,024 cycles for an
+  allocation or cut that is running to publish, up to 2,048 cycles more when
+  too little room is left before the boundary, which then reads the new R,
+  and one allocation time (1,024 cycles). That is well within one control
+  period.
 
 When D2D_UNCAPPED_DRAW exceeds S, the primary allocates from 0, which is all
 that the exchange can do.
