@@ -799,22 +799,26 @@ properties at 24 bits.
 Exchange primary
 ----------------
 
-The harness ``kpc_d2d_pri_fv`` runs ``kpc_d2d_pri`` at full width. It
-drives S, the link fall and the transfer as ``kpc_d2d`` does, and assumes
-only that a report arrives with the link up in the primary role, that an
-allocation starts with none running (or in its publish cycle) and publishes
-only while running, and that the role changes with no allocation running.
-Reports are otherwise free, with any tag, holding and claims. The split's
-state and results are cut (``cutpoint``), so the primary is proved safe
-whenever and whatever the split returns.
+The harness ``kpc_d2d_pri_fv`` runs ``kpc_d2d_pri`` at full width. It drives
+S, the link fall and the transfer as ``kpc_d2d`` does, and assumes only that
+a report arrives with the link up in the primary role, that a boundary
+allocation or a cut starts with none running (or in its publish cycle), that
+a boundary publishes with ``alloc_done`` and a cut with ``cut_done`` only
+while it runs, that the cut start conditions (``cut_ok``) are never met in a
+boundary cycle, and that the role changes with no allocation running.
+Reports and ``cut_ok`` are otherwise free, and reports carry any tag,
+holding and claims. The split's state and results are cut (``cutpoint``), so
+the primary is proved safe whenever and whatever the split returns.
 
 The harness keeps the specification's state from the ports alone: the
 peer-claims-valid flag, the tag counter, the latest report tag, the
 outstanding grant (the grant last offered, dropped by its acknowledgement,
 link-down or a role change), the largest grant offered since the last
 acknowledgement (U), and the R read by the running and the published
-allocation, whose least is the reservation in force. A grant counts from the
-first cycle it is offered, whether or not the adapter takes it.
+allocation, whose least is the reservation in force. A primary cut counts as
+an allocation there, because it records R when it starts and its publish
+makes that R the published one. A grant counts from the first cycle it is
+offered, whether or not the adapter takes it.
 
 .. list-table::
    :header-rows: 1
@@ -841,6 +845,20 @@ first cycle it is offered, whether or not the adapter takes it.
        ``a_pri_no_split_without_peer``, ``a_pri_split_stopped``
      - No grant is offered or outstanding and no split starts while the
        flag is clear, and a running split is stopped when it clears.
+   * - ``a_pri_cut_above_newest``, ``a_pri_cut_ok``
+     - A primary cut starts only while the start conditions hold and R is
+       above the R that the newest allocation read.
+   * - ``a_pri_cut_taken``
+     - When the start conditions hold and R is above that R, the cut
+       starts in the same cycle, so no request is lost. The cycle in which
+       the role becomes primary is excluded, because R is loaded then.
+
+The reservation in force is not bounded by R. A report that lowers R leaves
+the budgets counting on the higher R they read, which is safe, and the cover
+``c_pri_in_force_above`` reaches that state. The unsafe direction, R above
+the reservation in force, lasts until the next cut or boundary starts, and
+``a_pri_cut_taken`` shows that the primary starts the cut in the first cycle
+that the start conditions allow.
 
 The ``l_pri_*`` assertions tie the primary's registers to the harness state,
 so that induction over 12 cycles closes. ``abc pdr`` did not finish in
@@ -878,7 +896,7 @@ so that induction over 12 cycles closes. ``abc pdr`` did not finish in
    * - ``kpc_d2d_pri`` ``prove``
      - smtbmc, yices
      - full width, split cut
-     - 8 s
+     - 10 s
      - proved (k-induction, k = 12)
    * - ``kpc_d2d_pri`` ``cover``
      - smtbmc, yices
@@ -891,7 +909,12 @@ restarts, aborts, input changes after the capture and resets in the middle
 of a split, and requires every case to be reached. ``tb_kpc_d2d_pri_sva``
 runs the primary with the real split for 2,000,000 cycles against a
 secondary model behind lossy channels of fixed latency, with stray reports,
-link-downs, role changes and resets.
+link-downs, role changes and resets. Its allocator model publishes a
+boundary allocation 40 cycles after each 300-cycle boundary and runs a
+primary cut of 25 cycles whenever the primary starts one, with the start
+conditions withheld at random. It requires at least 10 cuts and cut
+publishes, a request held by the start conditions and a reservation in force
+above R.
 
 Mutant equivalence
 ------------------

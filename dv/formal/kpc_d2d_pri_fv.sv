@@ -11,7 +11,9 @@ module kpc_d2d_pri_fv
     input pwr_t      socket_pre_i,
     input logic      socket_change_i,
     input logic      boundary_i,
+    input logic      cut_ok_i,
     input logic      alloc_done_i,
+    input logic      cut_done_i,
     input pwr_t      claim_guar_i,
     input pwr_t      claim_total_i,
     input logic      report_i,
@@ -39,6 +41,7 @@ module kpc_d2d_pri_fv
   d2d_tag_t grant_tag;
   pwr_t     reservation;
   pwr_t     grant_value;
+  logic     cut;
 
   // Drive S, the link fall and the transfer as the exchange unit does
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -69,10 +72,13 @@ module kpc_d2d_pri_fv
       .socket_i       (socket_q),
       .socket_change_i(socket_change_i),
       .boundary_i     (boundary_i),
+      .cut_ok_i       (cut_ok_i),
       .alloc_done_i   (alloc_done_i),
+      .cut_done_i     (cut_done_i),
       .claim_guar_i   (claim_guar_i),
       .claim_total_i  (claim_total_i),
       .die_limit_o    (die_limit),
+      .cut_o          (cut),
       .report_i       (report_i),
       .report_msg_i   (report_msg_i),
       .grant_sent_i   (grant_sent),
@@ -169,40 +175,67 @@ module kpc_d2d_pri_fv
     end
   end
 
-  // Reservations read by the running and the published allocation, and the least in force.
-  // Budgets published outside the primary role reserved nothing, so they count as having read 0.
+  // Reservations read by the running and the published allocation or cut, and the least in
+  // force. Budgets published outside the primary role reserved nothing, so they count as having
+  // read 0.
   logic run_valid_q;
+  logic run_cut_q;
   pwr_t run_res_q;
   pwr_t pub_res_q;
   pwr_t in_force;
+  pwr_t newest_res;
+  logic publish;
+
+  assign publish = run_valid_q && (run_cut_q ? cut_done_i : alloc_done_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_valid_q <= 1'b0;
+      run_cut_q   <= 1'b0;
       run_res_q   <= '0;
       pub_res_q   <= '0;
     end else if (!active_i) begin
       run_valid_q <= 1'b0;
       pub_res_q   <= '0;
     end else begin
-      if (alloc_done_i && run_valid_q) begin
+      if (publish) begin
         run_valid_q <= 1'b0;
         pub_res_q   <= run_res_q;
       end
-      if (boundary_i) begin
+      if (boundary_i || cut) begin
         run_valid_q <= 1'b1;
+        run_cut_q   <= cut;
         run_res_q   <= reservation;
       end
     end
   end
 
-  assign in_force = (run_valid_q && run_res_q < pub_res_q) ? run_res_q : pub_res_q;
+  assign in_force   = (run_valid_q && run_res_q < pub_res_q) ? run_res_q : pub_res_q;
+  assign newest_res = run_valid_q ? run_res_q : pub_res_q;
 
-  // Allocations follow the allocator's handshake, and the role changes with no allocation running
+  // Allocations and cuts follow the allocator's handshake, a cut never starts with a boundary,
+  // and the role changes with no allocation running
   always_comb begin
-    if (boundary_i) assume (active_i && (!run_valid_q || alloc_done_i));
-    if (alloc_done_i) assume (run_valid_q);
+    if (boundary_i) assume (active_i && (!run_valid_q || publish));
+    if (cut_ok_i) assume (!boundary_i && (!run_valid_q || publish));
+    if (alloc_done_i) assume (run_valid_q && !run_cut_q && !cut_done_i);
+    if (cut_done_i) assume (run_valid_q && run_cut_q);
     if (activate) assume (!run_valid_q && !boundary_i);
+  end
+
+  // A cut starts exactly when R is above the R of the newest run and the start conditions hold
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      if (cut) begin
+        a_pri_cut_above_newest : assert (active_i && !activate && reservation > newest_res);
+      end
+      if (cut_ok_i && active_i && !activate && reservation > newest_res) begin
+        a_pri_cut_taken : assert (cut);
+      end
+      if (!cut_ok_i) begin
+        a_pri_cut_ok : assert (!cut);
+      end
+    end
   end
 
   // Primary's limit within S less R
@@ -315,6 +348,9 @@ module kpc_d2d_pri_fv
       c_pri_resend :
       cover (grant_valid && !grant_valid_q && out_valid_q && grant_msg.tag == out_tag_q);
       c_pri_lower : cover (new_grant && out_valid_q && grant_msg.value < out_value_q);
+      c_pri_cut : cover (cut && pub_res_q != '0);
+      c_pri_cut_publish : cover (publish && run_cut_q && pub_res_q < run_res_q);
+      c_pri_in_force_above : cover (active_i && in_force > reservation);
     end
   end
 

@@ -7,6 +7,8 @@ module tb_kpc_d2d_pri_sva;
   localparam int unsigned PeriodCycles = 300;
   localparam int unsigned GrantLatency = 6;
   localparam int unsigned ReportLatency = 9;
+  localparam int unsigned AllocCycles = 40;
+  localparam int unsigned CutCycles = 25;
   localparam int unsigned SumW = PwrW + 2;
 
   typedef logic [SumW-1:0] sum_t;
@@ -18,7 +20,9 @@ module tb_kpc_d2d_pri_sva;
   d2d_regs_t regs = '0;
   pwr_t      socket_pre = '0;
   logic      boundary = 1'b0;
+  logic      cut_ok = 1'b0;
   logic      alloc_done = 1'b0;
+  logic      cut_done = 1'b0;
   pwr_t      claim_guar = '0;
   pwr_t      claim_total = '0;
   logic      report;
@@ -41,6 +45,7 @@ module tb_kpc_d2d_pri_sva;
   d2d_tag_t  grant_tag;
   pwr_t      reservation;
   pwr_t      grant_value;
+  logic      cut;
 
   always #5 clk = ~clk;
 
@@ -74,10 +79,13 @@ module tb_kpc_d2d_pri_sva;
       .socket_i       (socket_q),
       .socket_change_i(socket_change),
       .boundary_i     (boundary),
+      .cut_ok_i       (cut_ok),
       .alloc_done_i   (alloc_done),
+      .cut_done_i     (cut_done),
       .claim_guar_i   (claim_guar),
       .claim_total_i  (claim_total),
       .die_limit_o    (die_limit),
+      .cut_o          (cut),
       .report_i       (report),
       .report_msg_i   (report_msg),
       .grant_sent_i   (grant_sent),
@@ -166,34 +174,43 @@ module tb_kpc_d2d_pri_sva;
     end
   end
 
-  // Reservations read by the running and the published allocation, and the least in force.
-  // Budgets published outside the primary role reserved nothing, so they count as having read 0.
+  // Reservations read by the running and the published allocation or cut, and the least in
+  // force. Budgets published outside the primary role reserved nothing, so they count as having
+  // read 0.
   logic run_valid_q;
+  logic run_cut_q;
   pwr_t run_res_q;
   pwr_t pub_res_q;
   pwr_t in_force;
+  pwr_t newest_res;
+  logic publish;
+
+  assign publish = run_valid_q && (run_cut_q ? cut_done : alloc_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_valid_q <= 1'b0;
+      run_cut_q   <= 1'b0;
       run_res_q   <= '0;
       pub_res_q   <= '0;
     end else if (!active) begin
       run_valid_q <= 1'b0;
       pub_res_q   <= '0;
     end else begin
-      if (alloc_done && run_valid_q) begin
+      if (publish) begin
         run_valid_q <= 1'b0;
         pub_res_q   <= run_res_q;
       end
-      if (boundary) begin
+      if (boundary || cut) begin
         run_valid_q <= 1'b1;
+        run_cut_q   <= cut;
         run_res_q   <= reservation;
       end
     end
   end
 
-  assign in_force = (run_valid_q && run_res_q < pub_res_q) ? run_res_q : pub_res_q;
+  assign in_force   = (run_valid_q && run_res_q < pub_res_q) ? run_res_q : pub_res_q;
+  assign newest_res = run_valid_q ? run_res_q : pub_res_q;
 
   // Primary's limit within S less R
   sum_t limit_sum;
@@ -256,6 +273,17 @@ module tb_kpc_d2d_pri_sva;
 
   a_pri_split_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) forget |-> u_dut.u_split.abort_i);
+
+  a_pri_cut_above_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut |-> active && !activate && reservation > newest_res);
+
+  a_pri_cut_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_ok && active && !activate && reservation > newest_res |-> cut);
+
+  a_pri_cut_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_ok |-> !cut);
 
   // Grant and report channels with a fixed latency, losing messages now and then
   logic        [ GrantLatency-1:0] grant_pipe_valid = '0;
@@ -339,13 +367,23 @@ module tb_kpc_d2d_pri_sva;
   int unsigned raises = 0;
   int unsigned resends = 0;
   int unsigned lost_outstanding = 0;
+  int unsigned cuts = 0;
+  int unsigned cut_publishes = 0;
+  int unsigned held_requests = 0;
+  int unsigned in_force_above = 0;
   pwr_t reservation_q = '0;
   logic quiet_q = 1'b0;
+  logic cut_started = 1'b0;
 
   always @(posedge clk) begin
     reservation_q <= reservation;
     quiet_q <= active && !activate && link && !report;
+    cut_started <= rst_n && cut;
     if (rst_n) begin
+      if (cut) cuts++;
+      if (publish && run_cut_q) cut_publishes++;
+      if (active && !activate && !cut_ok && reservation > newest_res) held_requests++;
+      if (active && in_force > reservation) in_force_above++;
       if (grant_sent) grants++;
       if (ack) acks++;
       if (new_grant && out_valid_q && grant_msg.value < out_value_q) lowers++;
@@ -381,8 +419,14 @@ module tb_kpc_d2d_pri_sva;
 
   initial begin
     int unsigned phase;
+    int unsigned cut_end;
     logic alloc_running;
+    logic cut_running;
+    logic cut_ready;
     alloc_running = 1'b0;
+    cut_running = 1'b0;
+    cut_ready = 1'b0;
+    cut_end = 0;
     draw_setup();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -390,10 +434,28 @@ module tb_kpc_d2d_pri_sva;
     for (int unsigned cycle = 0; cycle < NumCycles; cycle++) begin
       @(negedge clk);
       phase = cycle % PeriodCycles;
-      alloc_done = alloc_running && (phase == 40);
-      if (alloc_done || !active) alloc_running = 1'b0;
+
+      // Run the cut that the primary started at the last edge
+      if (cut_started) begin
+        alloc_running = 1'b1;
+        cut_running = 1'b1;
+        cut_end = cycle + CutCycles;
+      end
+
+      // Publish and start allocations as the allocator does, a cut only after a boundary
+      // allocation published this period and with room for it before the next boundary
+      alloc_done = alloc_running && !cut_running && (phase == AllocCycles);
+      cut_done   = cut_running && (cycle == cut_end);
+      if (alloc_done || cut_done || !active) begin
+        alloc_running = 1'b0;
+        cut_running   = 1'b0;
+      end
+      if (phase == 0) cut_ready = 1'b0;
+      if (alloc_done) cut_ready = 1'b1;
       boundary = active && !activate && (phase == 0);
       if (boundary) alloc_running = 1'b1;
+      cut_ok = cut_ready && !alloc_running && (phase != 0) &&
+          (phase + CutCycles + 5 < PeriodCycles) && ($urandom_range(3) != 0);
       if (alloc_done) begin
         claim_guar  = draw_pwr(30000);
         claim_total = claim_guar + draw_pwr(30000);
@@ -434,8 +496,11 @@ module tb_kpc_d2d_pri_sva;
     $display("%0d grants, %0d acknowledged, %0d lower, %0d raises, %0d resends", grants, acks,
              lowers, raises, resends);
     $display("%0d outstanding grants lost at link-down", lost_outstanding);
+    $display("%0d cuts, %0d cut publishes, %0d cycles with a cut held, %0d with R below in force",
+             cuts, cut_publishes, held_requests, in_force_above);
     if (grants < 200 || acks < 100 || lowers < 10 || raises < 10 || resends < 10 ||
-        lost_outstanding == 0) begin
+        lost_outstanding == 0 || cuts < 10 || cut_publishes < 10 || held_requests == 0 ||
+        in_force_above == 0) begin
       $display("TEST FAILED");
       $fatal(1);
     end
