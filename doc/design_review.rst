@@ -9,14 +9,28 @@ R-6 are cases worked through the RTL, R-7 to R-20 are
 findings from reading the RTL, its known issues and the independent checks,
 R-21 to R-34 come from a search of the design for any flag, cap or
 state that only an event which it prevents itself could clear, R-35 and
-R-36 from the design and the first target runs of droop prediction, and
-R-37 from the simulation model of the RAM macros, and R-38 and R-39 from the
-measured ring of the droop release. DR-14 to DR-17 are the review findings
-against the prediction plan, and DR-18 the finding against the release
-stagger. The table
+R-36 from the design and the first target runs of droop prediction,
+R-37 from the simulation model of the RAM macros, R-38 and R-39 from the
+measured ring of the droop release, R-40 to R-43 from the protocol model of
+the die-to-die budget exchange, and R-44 and R-45 from its tests. DR-14 to DR-17 are the review findings
+against the prediction plan, DR-18 the finding against the release
+stagger, and DR-19 to DR-22 the findings against the die-to-die budget
+exchange. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
-unless they name a unit testbench (``dv/unit/<unit>``).
+unless they name a unit testbench (``dv/unit/<unit>``) or start with
+``d2d_``, which are tests of the two-die testbench (``make test-d2d``).
+
+The RTL never had the faults of DR-19 to DR-22, so each finding's test was
+shown failing on a copy with the plan's original rule put back by the mutant
+runner (``MUTANT_TABLE=dv/mutants/review.tsv bash dv/mutants/run.sh``): no
+split on a change of S (``d2d_dr19_test``: the lower grant did not leave
+before the primary's publish), the holding reported without the
+uncapped-draw bound (``d2d_dr20_test``: the RTL assertion
+``a_unbounded_report``), the peer-claims-valid flag set without a report
+(``d2d_dr21_test``: a grant of 0 with no report since the primary's reset)
+and no report at role activation or capping enable (``d2d_dr22_test``: the
+first report only at the first capped publish). All four failed.
 
 .. list-table::
    :header-rows: 1
@@ -218,6 +232,60 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        +600 and +800, every gap against the bound), ``dv/unit/droop_resp``
        (the same case and random H and S), ``kpc_droop_resp bound`` in
        ``make formal``, ``kpc_droop_hold_test``
+   * - DR-19
+     - Medium
+     - S falls from 100 to 60 one cycle after a primary boundary, with R = 70
+       and a guaranteed claim of 25 on each die. The lower grant left only
+       after the primary's next publish and the secondary took it at its own
+       next boundary, so the primary's next two boundaries read S - R = 0. A
+       primary partition returning to its guarantee got it after 3.05
+       periods.
+     - The split runs again when S changes, so the lower grant leaves at
+       once. The secondary takes a grant below its limit in force by a cut,
+       an extra allocator run on the claims of its last boundary, and
+       confirms after the cut publishes (Die-to-die budget exchange, The
+       secondary).
+     - ``d2d_dr19_test`` (lower grant 38 cycles after the fall, before the
+       primary's publish), ``d2d_fall_cut_test`` (a second fall while the
+       cut runs) in ``make test-d2d``, the cut cases of ``dv/unit/d2d``
+   * - DR-20
+     - High
+     - A secondary with capping disabled, or just reset, still draws at its
+       old ratios but acknowledged a lower grant or reported a holding of
+       0. With S = 100 and a 50/50 split the primary allocated 80 while the
+       secondary drew about 50.
+     - While its capping is disabled, and from its reset, role activation or
+       capping enable until an allocation that started after it publishes
+       with capping on, the secondary reports the larger of its holding and
+       D2D_UNCAPPED_DRAW (reset value the largest power). The primary raises
+       R to at least D2D_PEER_RESERVE at link-down.
+     - ``d2d_dr20_test`` (primary limit 40 W = S less the uncapped draw,
+       before and after the secondary's reset), ``d2d_cap_secondary_test``,
+       ``d2d_reset_secondary_test`` and the report checker of the two-die
+       testbench (every report's holding against the rule)
+   * - DR-21
+     - High
+     - After a primary reset the split ran on the peer claims' reset value of
+       0 and sent the secondary a grant of 0. The first real report then set
+       R to 50, but only one grant may be outstanding, so the secondary took
+       0 and its partitions lost their guarantees for about two periods.
+     - A peer-claims-valid flag, cleared by reset, role activation and
+       link-down and set by a report, gates every split and grant. A grant at
+       or below R may replace an outstanding lower grant once the
+       reservation in force allows it.
+     - ``d2d_dr21_test`` (lowest secondary limit 50 W against a 30 W
+       guarantee, the first grant after the first report),
+       ``d2d_reset_primary_test``, the proof ``kpc_d2d_pri prove`` (no grant
+       and no split while the flag is clear) in ``make formal``
+   * - DR-22
+     - Medium
+     - A secondary that came back standalone and was made secondary reported
+       only after its first allocation published, 1.05 periods after capping
+       was enabled, against a target of one period.
+     - The secondary also reports when its role becomes active and when its
+       capping is enabled or disabled.
+     - ``d2d_dr22_test`` (reports 2 cycles after the role activation and
+       after the capping enable), ``d2d_linkup_test``
    * - R-1
      - High
      - A domain at ratio 30 and code 144 (minimum 140, guardband 4). DVFS is
@@ -816,3 +884,68 @@ unless they name a unit testbench (``dv/unit/<unit>``).
        is not modelled and is listed as a limit of the plant model.
      - ``pred_target_step_droop_20`` and ``_40`` (seeds 1 to 4, depth ratio
        0.302 to 0.509, loss 6.90% to 6.91%)
+   * - R-40
+     - High
+     - The protocol model found that the planned rule for a report that does
+       not acknowledge the outstanding grant, R set to the larger of the
+       holding and the outstanding grant, lets R fall below a grant still in
+       flight. A grant of 1 was replaced by a grant of 0 while the first was
+       in flight, a report of holding 0 set R to 0, and the grant of 1 then
+       arrived.
+     - While a grant is outstanding, a report that does not acknowledge it
+       only raises R (Die-to-die budget exchange, Reservation).
+     - ``make model`` (safety run), case 4 of ``test_model_scripted`` in
+       ``dv/unit/d2d``, ``a_pri_reservation_covers`` in the proof
+       ``kpc_d2d_pri prove``
+   * - R-41
+     - High
+     - In the model, four grants that replaced one another took tags 1, 2, 3
+       and 0. A report with tag 0 sent before the fourth acknowledged it
+       while the grant of 2 with tag 3 was in flight, and R fell to 0.
+     - No new grant takes the tag of the latest report received (the tag
+       window rule).
+     - ``make model``, case 8 of ``test_model_scripted`` in ``dv/unit/d2d``,
+       ``a_pri_tag_window`` in ``kpc_d2d_pri prove``
+   * - R-42
+     - Medium
+     - In the model, the secondary's only report after its role became
+       active was lost while its capping was disabled. No other event sent a
+       report, so the primary never had peer claims (deadlock in the
+       settling run).
+     - The secondary also reports at each boundary while its capping is
+       disabled.
+     - ``make model`` (settling run), case 9 of ``test_model_reports`` in
+       ``dv/unit/d2d``, the report checker of the two-die testbench
+   * - R-43
+     - High
+     - The architecture lets a grant at or below R replace an outstanding
+       lower grant at any time. In the model a grant of 1 left as soon as R
+       was raised from 0 to 1 at S = 1, before the primary had published
+       from S - R, and the two limits summed to 2.
+     - A grant above the reservation in force, the least R read by the
+       published and the running allocation, waits for a publish.
+     - ``make model``, case 11 of ``test_model_scripted`` in
+       ``dv/unit/d2d``, ``a_pri_grant_in_force`` in ``kpc_d2d_pri prove``
+   * - R-44
+     - Medium
+     - The architecture reserves the uncapped-draw bound of a secondary that
+       disables its capping from the primary's next boundary. A disable just
+       after a primary boundary left the two limits above S for one period
+       plus the report's latency and the allocation time, 1.008 periods in
+       ``d2d_cap_secondary_test``, against a target of one period.
+     - When R rises above the R that the primary's newest allocation read,
+       the primary runs a cut of its own under the same start conditions as
+       the secondary's (Die-to-die budget exchange, Primary cut).
+     - ``d2d_cap_secondary_test`` (disables at four points of the primary's
+       period, the monitor's window at exactly one period), the primary cut
+       cases of ``dv/unit/d2d``
+   * - R-45
+     - Low
+     - The split did not say what a die weight of 0 means, and the two-die
+       testbench's reference gave a die of weight 1 all of S above its
+       demand while the other die's demand was unmet.
+     - A die of weight 0 receives only what the other die leaves, two
+       weights of 0 count as 1 and 1, and the secondary's share of each
+       division is rounded down (Die-to-die budget exchange, The split).
+     - ``d2d_split_ref_test`` (41 hand-worked cases), ``d2d_weight_test``,
+       the proof ``kpc_d2d_split``
