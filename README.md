@@ -5,9 +5,10 @@ server compute die, written in SystemVerilog. It has 32 per-core droop
 channels that answer within three cycles, 8 voltage and frequency domains of
 4 cores, 8 isolated power partitions with weighted max-min budget sharing,
 and 16-event activity power estimation per core every microsecond, all on one
-400 MHz clock. The block ends at digital interfaces: the droop detectors,
-regulator controllers, clock generators, temperature sensors and cores are
-testbench models.
+400 MHz clock. Two dies in one socket can share one socket limit over a
+die-to-die sideband. The block ends at digital interfaces: the droop
+detectors, regulator controllers, clock generators, temperature sensors,
+cores and the sideband adapter are testbench models.
 
 ```
  droop codes ─► kpc_droop_fe x32 ─► kpc_droop_resp ─► stretch level ──────────────────► cores
@@ -21,6 +22,9 @@ testbench models.
                    │                       │
                    ▼                       ▼
                 kpc_dvfs_seq ◄── kpc_pi ◄── kpc_alloc ◄── period averages, registers
+                                               ▲ │ die limit, cuts / claims
+                                               │ ▼
+ die-to-die sideband (grants, reports) ◄──► kpc_d2d (split, reservation, grants, reports)
                    │ regulator req/ack, clock req/lock
  AXI4-Lite ─► kpc_cfg (registers, firewall, shadows, timebase) ─► kpc_telem ─► irq
 ```
@@ -37,6 +41,14 @@ testbench models.
   cycles), the cores whose holds have expired in round-robin order, so that
   the release of a domain at full load rings the rail a quarter as deep as
   when all four cores step together.
+- Die-to-die budget exchange (added after release 1.0): a primary die
+  splits its socket limit S with a secondary die over a sideband, guaranteed
+  claims first, then weighted max-min over unmet demand with one serial
+  divider, and keeps a reservation R so that the two dies' limits in force
+  never sum above S. Grants with tags and resends, reports with the
+  secondary's holding and claims, cuts (an extra allocator run) on either
+  die, and an uncapped-draw bound for a secondary that is not capping. A
+  standalone die, the reset role, behaves as release 1.0.
 - Droop prediction (added after release 1.0): a fast and a slow average of
   each core's dispatch slots, a domain rise against a threshold, a
   prediction level with entry level and paced release, and a release mask
@@ -87,7 +99,9 @@ findings and their tests are in `doc/design_review.rst`, the formal proofs in
 | `dv/tb/` | Class-based testbench: AXI master, core, PDN, regulator, clock-generator and thermal models, invariant monitor, reference mirrors, cover groups |
 | `dv/ref/` | Transaction-level reference model (allocation, PI, sequencer targets) and the power-path probe |
 | `dv/tests/` | Top-level tests, the test list `top_tests.txt` and the known-failure list |
-| `dv/unit/` | Unit testbenches of the droop path, droop response, droop predictor (with a steady-traffic bench of the predictor and ramp limiter), estimator, allocator, sequencer, PI, current limits and thermal units |
+| `dv/unit/` | Unit testbenches of the droop path, droop response, droop predictor (with a steady-traffic bench of the predictor and ramp limiter), estimator, allocator, sequencer, PI, current limits, thermal units and the exchange unit (two units with a peer, link and allocator model) |
+| `dv/tb2/`, `dv/tests2/` | Two-die testbench: two reduced tops on a sideband model with latency, drops and link-down episodes, the budget monitor, the split reference, the report and exchange checkers, and its tests |
+| `dv/model/` | Murphi model of the exchange protocol (`make model`) |
 | `dv/common/` | Testbench package of the droop response and prediction testbenches: one-domain configuration, episode count, check and error tally with the verdict |
 | `dv/formal/` | SymbiYosys harnesses and the SVA property testbenches |
 | `dv/coverage/` | Coverage exclusions, one reason per line |
@@ -112,10 +126,12 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `kpc_top`, docutils on `doc/` |
-| `make test` | The header check, 11 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on) and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
+| `make test` | The header check, 12 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on), the two-die tests of `dv/tests2/d2d_tests.txt` and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the line, branch and cover-group data of the runs of `make test` (rerunning only runs whose data are stale), reports per file, per unit and in total, and fails below 90% or on a cover bin with no hit that `dv/coverage/exclusions.txt` does not list with a reason. Report in `build/coverage/report.txt` |
+| `make test-d2d` | The two-die tests alone, on the two-die testbench (`make tb2`, built without coverage). Each die is a reduced top of 8 cores in 2 domains of 4 and 2 partitions, with a control period of 40,000 cycles |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst`, then the same properties as SVA in Verilator |
+| `make model` | The Murphi model of the exchange protocol, safety and settling runs, with rumur (not in CI) |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to its own copy of the tree, built without coverage, and run against its catching tests in table order up to the first kill |
 | `make synth` | Full-size synthesis with the OpenROAD flow on ASAP7, a slow-corner timing report and cells, flops and area per unit (not in CI) |
 | `make pnr` | Layout of the reduced top unit by unit, each unit synthesized on its own with the OpenROAD flow, `PNR_JOBS` units at a time on `PNR_CORES` threads each, checked for routing, router DRC and setup and hold slack at WC and BC (not in CI) |
@@ -183,7 +199,7 @@ reset timebase unless the test says otherwise.
 | Branch coverage | 90% | 98.6% (1,036 of 1,051) | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 284 of 293 hit, 9 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached), 0 holes, the prediction groups included | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 37 rows: 34 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +578.1 ps worst setup slack, 0 of 86,956 endpoints violating (rail check voltage to the sustained limit power), 408,342 cells with the release stagger (407,613 with the predictor and the counters on macros, +464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +579.4 ps worst setup slack, 0 of 91,086 endpoints violating, 430,266 cells with the die-to-die exchange (408,342 and +578.1 ps with the release stagger, 407,613 with the predictor and the counters on macros, +464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
 beside the other stages) passes from a clean clone with an empty HOME and
@@ -416,6 +432,43 @@ with `KPC_PNR_UNITS`, 2 threads each, each from the netlist whose SHA-256
 | kpc_cfg_read | reduced | 1,973 | 3,402 | +665.93 / +44.82 | +1035.73 / +27.15 | pass |
 | kpc_cfg_decode | reduced | 141 | 216 | +1045.60 / +118.50 | +1264.33 / +72.30 | pass |
 
+The die-to-die exchange changed the netlists of 14 units. `kpc_d2d` is new,
+the allocator, the configuration parts and telemetry gained the exchange,
+and the wider interrupt enable field of the global register struct
+renumbers the port bits of the other units that take it. `make
+pnr-netlists` on the RTL of this commit gives the SHA-256 of each netlist
+below, and each unit was laid out from that netlist in `make pnr` runs with
+`KPC_PNR_UNITS`, 2 to 4 threads each, several at a time. The allocator's
+netlist also changed when the top first connected its die-limit and cut
+inputs to `kpc_d2d` instead of constants, although its RTL did not: the
+flow's synthesis of a unit keeps the constants that the top ties to its
+inputs, so a unit's netlist depends on its RTL, the package, the flow and
+those tie-offs. The register read path needed a larger die for the
+exchange status pins (utilization 17% instead of 20%). The other four
+units (`kpc_cfg_axi`, `kpc_cur_lim_*`, `kpc_droop_fe`) have the netlists
+of the release stagger.
+
+| Unit | Size | Cells synthesized | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) | Result |
+| --- | --- | ---: | ---: | --- | --- | --- |
+| kpc_pwr_est | reduced | 25,276 | 29,950 | +790.64 / +36.33 | +1590.73 / +7.02 | pass |
+| kpc_alloc | reduced | 19,880 | 24,018 | +429.31 / +28.79 | +1248.75 / +2.14 | pass |
+| kpc_cfg_tables | reduced | 17,824 | 23,498 | +534.44 / +24.31 | +960.74 / +25.79 | pass |
+| kpc_d2d | reduced | 16,470 | 18,329 | +93.87 / +29.18 | +915.57 / +5.73 | pass |
+| kpc_cfg_regs | reduced | 6,596 | 9,275 | +738.08 / +26.58 | +1129.16 / +14.36 | pass |
+| kpc_dvfs_seq | reduced | 6,660 | 7,809 | +337.60 / +25.08 | +1058.37 / +18.27 | pass |
+| kpc_pi | reduced | 5,881 | 6,461 | +382.52 / +38.50 | +1230.58 / +23.48 | pass |
+| kpc_telem | reduced | 3,142 | 4,248 and 2 macros | +1132.09 / +18.50 | +1578.74 / +4.67 | pass |
+| kpc_cfg_read | reduced | 2,464 | 4,168 | +500.89 / +45.72 | +1021.54 / +27.05 | pass |
+| kpc_therm | reduced | 1,603 | 2,123 | +1184.23 / +10.02 | +1592.21 / +8.33 | pass |
+| kpc_droop_pred | reduced | 1,525 | 1,804 | +891.78 / +18.36 | +1375.26 / +24.40 | pass |
+| kpc_droop_resp | reduced | 1,463 | 1,887 | +826.38 / +34.84 | +1373.02 / +19.55 | pass |
+| kpc_ramp_lim | reduced | 941 | 1,172 | +861.24 / +43.16 | +1451.90 / +24.41 | pass |
+| kpc_cfg_decode | reduced | 147 | 219 | +1016.31 / +120.50 | +1252.95 / +72.92 | pass |
+
+In the telemetry unit the worst macro paths are +1452.92 ps of setup and
++100.49 ps of hold at WC, and +1699.47 ps and +4.67 ps at BC, over both
+macros.
+
 The reduced top's synthesized netlist of release 1.0 (142,104 cells)
 passes `make gate` (0 cycles with an unknown control output in the 200
 cycles after a reset from X), `make gate-smoke` (identification and register
@@ -435,8 +488,7 @@ gate-smoke` and `make gate-throttle` (release steps at edges 67, 131 and
 195, 0 cycles with an unknown control output in 40,330) in 45 s, 58 s and
 2,673 s of simulation.
 
-The netlist of the present RTL, with the release stagger (124,793 cells),
-passes `make gate` (0 cycles with an unknown control output in the 200 after
+The netlist of the RTL with the release stagger (124,793 cells) passed `make gate` (0 cycles with an unknown control output in the 200 after
 reset), `make gate-smoke` (RELEASE_STAGGER reads 64, stretch level 3 within
 3 edges of the droop code, 0 unknown outputs in 546 cycles) and `make
 gate-throttle` (the level 0 limit of 14 at edge 40,004, dispatch 3 and 11
@@ -452,7 +504,7 @@ Release 1.0 is commit 165ec11 ("Give the layouts of the last four units and
 state release 1.0"), whose RTL and tests are those of b3f4726. Every feature
 of the requirements is built in it, no known data corruption or hang is
 open, and these checks pass on it. The commits after it add droop
-prediction and the release stagger, each closed with its own layouts,
+prediction, the release stagger and the die-to-die budget exchange, each closed with its own layouts,
 gate-level runs and synthesis (see Layout and Added after release 1.0). The figures in the table below are
 those of the release.
 
@@ -561,10 +613,93 @@ step at the pins in each round-robin position, stagger on and off) and
 waiting) are in the test plan; and the mutant table has four rows on the
 changed lines, M37 to M40, all killed.
 
+### Die-to-die budget exchange
+
+Two dies in one socket share the primary's socket limit S (Die-to-die budget
+exchange in the specification). The new unit `kpc_d2d` sits between the
+sideband port and `kpc_alloc`. The primary splits S from the two dies'
+claims, keeps a reservation R that covers every grant the secondary may still
+take, and allocates from S - R. It sends grants with 2-bit tags, one
+outstanding, resent every D2D_RESEND_INTERVAL cycles. The secondary takes
+every grant, reports its holding, the tag of its latest grant and its claims,
+and takes a grant below its limit in force at once by a cut, an extra
+allocator run on the claims of its last boundary. The primary also cuts when
+R rises above the R its newest allocation read, so that a secondary that
+disables its capping or resets is reserved within a few thousand cycles and
+not at the next boundary. The protocol was model-checked in Murphi before the
+RTL was written (`make model`, `doc/model.rst`), and its 11 counterexamples
+are directed cases of the unit testbench. The reset role is standalone, and a
+standalone die passes every earlier test unchanged.
+
+The two-die testbench runs two reduced tops (8 cores in 2 domains of 4, 2
+partitions, a control period of 40,000 cycles) on a sideband model with a
+latency of 2 to 39 cycles, 10% drops and link-down episodes that flush the
+messages in flight. A monitor checks the sum of the two dies' limits in force
+and of their published budgets against S in every cycle, the split reference
+checks every grant against the claims of the report it was computed from, a
+model of R checks the primary's die limit in every cycle, and a report
+checker checks the tag, holding and claims of every report.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Sum of both dies' limits in force and published budgets, secondary with capping off at its uncapped-draw bound | never above S while both dies have capped since their last reset, except within 2 control periods after a fall of S and 1 after the secondary's capping is disabled | 0 cycles above S outside the windows over 26 tests (600,000 to 680,000 checked cycles per random seed, message loss, link-downs and a reset of either die alone in mid-traffic included). Inside the windows: 0.81 periods after a fall of S during a cut, and 386 to 1,375 cycles (0.010 to 0.034 periods) after a disable at five points of the primary's period (1.008 periods before the primary cut) | `make test-d2d` (`d2d_random_test` seeds 1 to 3, `d2d_reset_*_test` seeds 1 to 3, `d2d_fall_cut_test`, `d2d_cap_secondary_test`) |
+| Each grant against the reference split of the claims it was computed from | within 1% of S | 0.000% of S worst (weights 1/1, 1/0, 0/1, 0/0 and 3/1, guarantees above S included) | `make test-d2d` (every test, `d2d_weight_test`) |
+| Both limits after a demand step on either die | at the reference split within 4 control periods | 1.010 periods worst | `make test-d2d` (`d2d_step_test`, `d2d_random_test`) |
+| A partition returning to its guarantee, either die | within 2 control periods | 1.009 periods on each die | `make test-d2d` (`d2d_return_test`) |
+| After link-up or re-enable | first report within 1 control period, converged within 4 | 0.749 and 2.009 periods worst | `make test-d2d` (`d2d_linkup_test`, `d2d_cap_secondary_test`) |
+| Messages in steady state | at most one grant and two reports per control period, resends aside | 0 grants and 1 report per period | `make test-d2d` (`d2d_random_test`, `d2d_step_test`) |
+| Guarantees summing exactly to S, and above S | every guarantee; a common fraction | 4 of 4 partitions at exactly their guarantee; limits 58.334 and 41.666 W against the common-fraction split, oversubscription status and interrupt set | `make test-d2d` (`d2d_guar_exact_test`, `d2d_guar_over_test`) |
+| Silent peer, link lost, exchange counters | as the telemetry rules state | silent-peer cause at the D2D_SILENT_COUNT-th resend and not before, link lost on both dies, 32 of 32 counter reads exact | `make test-d2d` (`d2d_irq_test`) |
+| Foreign writes to every exchange register from every requester ID, role write with capping on | SLVERR, no change | 390 of 390 refused, 0 words changed; role write refused | `make test-d2d` (`d2d_foreign_test`, `d2d_role_write_test`) |
+| Exchange unit against the unit testbench's model | 0 errors | 0 errors at seeds 1 to 12, 52 to 62 million checks per seed, every cover bin of the exchange cover groups hit | `make test-unit` (`d2d`) |
+| Split: G at most S, guarantees when they fit, common fraction, weighted max-min, the rest by the weights | proved | unbounded (k-induction, k = 18 and 19), width 4 and 5 | `make formal` |
+| Primary: limit plus R at most S, R at least every unacknowledged grant, one grant outstanding, no grant or split without peer claims, tag window, primary cut | proved | unbounded (k-induction, k = 12), full width | `make formal` |
+
+Each of the review findings DR-19 to DR-22 has a test that fails on the
+plan's original rule, shown on a copy (`dv/mutants/review.tsv`, see the
+design review). The closure of the feature on this commit: the unit netlists
+of 14 units changed (the exchange unit is new, the allocator, the
+configuration parts and telemetry gained the exchange, and the wider
+interrupt enable field of the global register struct renumbers the port bits
+of the others), and each was laid out from the netlist whose SHA-256
+`make pnr-netlists` gives on this RTL (table in Layout); `make synth` passes at
+full size (430,266 cells, +579.4 ps, 0 of 91,086 endpoints violating, the
+exchange unit 16,370 cells); `make gate` and `make gate-smoke` pass on the new
+netlist (144,088 cells), as does `make gate-throttle` (see Layout); the
+mutant table has 4 rows on the allocator, 4 on the configuration unit, 2 on
+telemetry and 8 on the exchange unit (2 of them removed when their lines
+moved).
+
 ## Known issues
 
 The list below is kept with the tests. Each line is a missing feature, a
 missed target or a weakness found by a test, a probe or reasoning.
+
+- The secondary side of the exchange and the wrapper have no formal proof.
+  The split and the primary are proved; the secondary is checked by its
+  assertions, the unit testbench and the two-die testbench.
+- Laid out alone at the reduced size, the exchange unit has the smallest WC
+  setup margin of any unit, +93.87 ps, on the path from the secondary's run
+  record through the holding to the status output, timed against the port
+  delay of a fifth of the period. Its worst register-to-register path,
+  +367.90 ps, is the split's one-stage product of two 24-bit values.
+- The exchange unit testbench accepts a grant within 1% of S of a split of
+  any input set it saw in the 300 cycles before the decision, because which
+  split result is current is not visible at the pins. Its worst was 0.93%
+  of S, against 0.000% in the two-die testbench, which matches each grant to
+  the report it was computed from. It also bounds the window after a capping
+  disable in random traffic only by one period plus 2,500 cycles, and checks
+  the tighter bound of the specification only in its directed case.
+- No test decides whether a report sent in the very cycle in which the
+  secondary's capping turns off carries the uncapped-draw bound; a planted
+  fault on that one-cycle edge passed every test. The specification does not
+  give the cycle in which R takes D2D_PEER_RESERVE at role activation (the
+  checkers skip that cycle, in which capping is always off).
+- Most two-die tests run at one seed (the random test and the reset tests at
+  three), no two-die test writes the timebase registers, and the grants-sent
+  and resend counters are checked as exact only in `d2d_irq_test` (a lower
+  bound in the random test, where a grant can be counted without a
+  transfer). The Murphi model leaves out what `doc/model.rst` lists.
 
 - Several prediction cover bins are hit in one test only and only once or
   twice: every entry and level in the throttle action, the quiet disable and
