@@ -498,6 +498,14 @@ core 1 to 14 at edge 67 and core 0 to 7, 11 and 14 at edges 131, 195 and
 pointer left at core 0 by the earlier release, 0 cycles with an unknown
 control output in 40,522) in 18 s, 35 s and 1,938 s of simulation.
 
+The netlist of the present RTL, with the die-to-die exchange (144,088
+cells), passes `make gate` (0 cycles with an unknown control output in the
+200 after reset), `make gate-smoke` (0 unknown outputs in 546 cycles) and
+`make gate-throttle` (dispatch 3 and 11 within 4 edges, core 1 to 14 at edge
+67 and core 0 to 7, 11 and 14 at edges 131, 195 and 259, 0 cycles with an
+unknown control output in 40,522) in 25 s, 60 s and 2,851 s of simulation.
+The exchange unit is standalone in these runs, as at reset.
+
 ## Release status
 
 Release 1.0 is commit 165ec11 ("Give the layouts of the last four units and
