@@ -270,7 +270,8 @@ grants.
   grant and the claims of the last boundary. The cut starts in the first
   cycle in which capping is enabled, the allocator is idle, no period strobe
   is high, a boundary allocation has published since the last period strobe
-  and at least 2,048 cycles remain before the next period strobe. A period
+  and at least 2,048 cycles remain before the next period strobe (the
+  cycle k cycles before the strobe has k cycles left). A period
   lasts WINDOW_CYCLES x PERIOD_WINDOWS cycles of the active copies. Otherwise
   the next boundary takes the grant, so no boundary meets a busy allocator.
   The cut of a grant that arrives while an allocation runs starts after the

@@ -1159,6 +1159,35 @@ module tb_d2d;
                 "%0d reports for a grant in the cycle of a publish", schk[DieB].reports - reports));
     run(1100);
 
+    // A lower grant whose cut can first start with exactly 2,048 cycles left is cut then.
+    // A cycle k cycles before the strobe has k cycles left, and a grant taken in cycle n can
+    // start a cut in cycle n + 1 at the earliest.
+    wait_room(DieB, CutGuard + 2, CutGuard + 2);
+    cuts = schk[DieB].cuts;
+    send_grant(DieB, 2, 42 * Watt);
+    expect_true(obs[DieB].remaining == CutGuard + 1, "guard edge: grant not 2,049 cycles ahead");
+    cycle();
+    expect_true(obs[DieB].cut && obs[DieB].remaining == CutGuard && schk[DieB].cuts == cuts + 1,
+                $sformatf("guard edge: no cut with exactly %0d cycles left", obs[DieB].remaining));
+    while (alloc[DieB].running && !late()) cycle();
+    expect_true(alloc[DieB].limit_pub == 42 * Watt, $sformatf(
+                "guard edge: limit %s after the cut, expected 42 W", watts(alloc[DieB].limit_pub)));
+
+    // Take a lower grant that could first be cut with 2,047 cycles left at the boundary
+    wait_strobe(DieB);
+    wait_done(DieB);
+    wait_room(DieB, CutGuard + 1, CutGuard + 1);
+    cuts = schk[DieB].cuts;
+    send_grant(DieB, 3, 38 * Watt);
+    cycle();
+    expect_true(!obs[DieB].cut && obs[DieB].remaining == CutGuard - 1,
+                "guard edge: cut with 2,047 cycles left");
+    wait_strobe(DieB);
+    expect_true(schk[DieB].cuts == cuts && obs[DieB].die_limit == 38 * Watt, $sformatf(
+                "guard edge: %0d cuts, boundary reads %s, expected no cut and 38 W",
+                schk[DieB].cuts - cuts, watts(obs[DieB].die_limit)));
+    wait_done(DieB);
+
     // A lower grant too late in the period is taken by the boundary
     while (obs[DieB].remaining != CutGuard - 10 && !late()) cycle();
     cuts = schk[DieB].cuts;
@@ -1237,7 +1266,9 @@ module tb_d2d;
 
     // The link stays down past the publish of the cut
     note("cut running at a fall of S and at the link-down");
-    while (!(obs[sec].remaining > CutGuard + 1000 && obs[sec].cut_ok && !obs[sec].busy) && !late())
+    // Skip the strobe cycle, which still shows the last period's publish and an idle allocator
+    while (!(obs[sec].remaining > CutGuard + 1000 && obs[sec].cut_ok && !obs[sec].busy &&
+             !obs[sec].period) && !late())
       cycle();
     plat_value[pri] = 60 * Watt;
     t = now;
@@ -1376,6 +1407,40 @@ module tb_d2d;
     expect_true(obs[DieA].die_limit == 50 * Watt, $sformatf(
                 "primary cut: boundary after the rise reads %s, expected 50 W",
                 watts(obs[DieA].die_limit)));
+    wait_done(DieA);
+    rest_scripted(20 * Watt);
+
+    // A rise of R whose cut can first start with exactly 2,048 cycles left is cut then.
+    // The report is taken in cycle n, so the request is seen from cycle n + 1.
+    note("rise of R with exactly 2,048 cycles left");
+    wait_room(DieA, CutGuard + 2, CutGuard + 2);
+    cuts = pchk[DieA].cuts;
+    send_report(DieA, pchk[DieA].rtag, 50 * Watt, 10 * Watt, 20 * Watt);
+    expect_true(pchk[DieA].cut_req && obs[DieA].remaining == CutGuard + 1,
+                "primary cut: no request 2,049 cycles before the boundary");
+    cycle();
+    expect_true(obs[DieA].cut && obs[DieA].remaining == CutGuard && pchk[DieA].cuts == cuts + 1,
+                $sformatf("primary cut: no cut with exactly %0d cycles left", obs[DieA].remaining));
+    while (alloc[DieA].running && !late()) cycle();
+    expect_true(alloc[DieA].limit_pub == 50 * Watt, $sformatf(
+                "primary cut: limit %s after the cut at the guard, expected 50 W",
+                watts(alloc[DieA].limit_pub)));
+    rest_scripted(20 * Watt);
+
+    // Leave a rise that could first be cut with 2,047 cycles left to the boundary
+    note("rise of R with 2,047 cycles left");
+    wait_room(DieA, CutGuard + 1, CutGuard + 1);
+    cuts = pchk[DieA].cuts;
+    send_report(DieA, pchk[DieA].rtag, 50 * Watt, 10 * Watt, 20 * Watt);
+    expect_true(pchk[DieA].cut_req, "primary cut: no request 2,048 cycles before the boundary");
+    cycle();
+    expect_true(!obs[DieA].cut && obs[DieA].remaining == CutGuard - 1,
+                "primary cut: cut with 2,047 cycles left");
+    wait_strobe(DieA);
+    expect_true(pchk[DieA].cuts == cuts && pchk[DieA].cut_dropped == obs[DieA].cycle &&
+                obs[DieA].die_limit == 50 * Watt, $sformatf(
+                "primary cut: %0d cuts, boundary reads %s, expected no cut and 50 W",
+                pchk[DieA].cuts - cuts, watts(obs[DieA].die_limit)));
     wait_done(DieA);
     rest_scripted(20 * Watt);
 
