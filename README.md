@@ -195,9 +195,9 @@ reset timebase unless the test says otherwise.
 | PROCHOT during a raise, silent regulator | floor reached | 159 cycles (bound from the specification 315) | `make test-top` (`slow_floor_silent_vr`) |
 | Voltage never below the V/F minimum | every cycle | 0 violations, monitor armed in every cycle including table changes between disable and enable | `make test-top` (`slow_dvfs_storm`, `slow_vf_reenable`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
-| Line coverage | 90% | 99.6% (690 of 693 points), 29 points excluded with reasons | `make coverage` |
-| Branch coverage | 90% | 98.6% (1,036 of 1,051) | `make coverage` |
-| Test plan cover bins | every bin hit or excluded with a reason | 284 of 293 hit, 9 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached), 0 holes, the prediction groups included | `make coverage` |
+| Line coverage | 90% | 99.4% (827 of 832 points), 30 points excluded with reasons, the exchange unit 98.1% | `make coverage` |
+| Branch coverage | 90% | 98.6% (1,253 of 1,271), the exchange unit 98.7% | `make coverage` |
+| Test plan cover bins | every bin hit or excluded with a reason | 387 of 402 hit, 21 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached, and the three exchange interrupt causes, which a single standalone die cannot raise and the two-die tests raise), 0 holes, the prediction groups and the exchange unit testbench's groups included | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 37 rows: 34 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +579.4 ps worst setup slack, 0 of 91,086 endpoints violating, 430,266 cells with the die-to-die exchange (408,342 and +578.1 ps with the release stagger, 407,613 with the predictor and the counters on macros, +464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
 
