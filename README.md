@@ -198,12 +198,15 @@ reset timebase unless the test says otherwise.
 | Line coverage | 90% | 99.4% (827 of 832 points), 30 points excluded with reasons, the exchange unit 98.1% | `make coverage` |
 | Branch coverage | 90% | 98.6% (1,253 of 1,271), the exchange unit 98.7% | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 387 of 402 hit, 21 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached, and the three exchange interrupt causes, which a single standalone die cannot raise and the two-die tests raise), 0 holes, the prediction groups and the exchange unit testbench's groups included | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most 2) | 37 rows: 34 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most 2) | 55 rows: 52 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors; the rows of the exchange are caught by the exchange unit testbench and the two-die tests | `make mutants` |
 | Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +579.4 ps worst setup slack, 0 of 91,086 endpoints violating, 430,266 cells with the die-to-die exchange (408,342 and +578.1 ps with the release stagger, 407,613 with the predictor and the counters on macros, +464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
 beside the other stages) passes from a clean clone with an empty HOME and
-`CI=true`. Pinned to 2 cores with `taskset -c 0,1`, while other builds used
+`CI=true`. With the die-to-die exchange it passed on all 8 cores in 1,071 s
+and 6,344 CPU-seconds (test stage to 557 s, mutants to 1,071 s, the proofs
+420 s beside them), about 53 minutes of CPU for 2 cores; the 2-core run
+below is of the code before the exchange. Pinned to 2 cores with `taskset -c 0,1`, while other builds used
 the other 6 cores for part of the run, the present code passed in 1,861 s and 3,490 CPU-seconds
 (test stage to 1,201 s, mutants to 1,861 s, the proofs 528 s beside them),
 against 3,466 s and 6,506 CPU-seconds before the CPU cuts. On all 8 cores,
