@@ -204,7 +204,7 @@ reset timebase unless the test says otherwise.
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
 beside the other stages) passes from a clean clone with an empty HOME and
 `CI=true`. With the die-to-die exchange it passed on all 8 cores in 1,071 s
-and 6,344 CPU-seconds (test stage to 557 s, mutants to 1,071 s, the proofs
+and 6,344 CPU-seconds (test stage to 625 s, mutants to 1,071 s, the proofs
 420 s beside them), about 53 minutes of CPU for 2 cores; the 2-core run
 below is of the code before the exchange. Pinned to 2 cores with `taskset -c 0,1`, while other builds used
 the other 6 cores for part of the run, the present code passed in 1,861 s and 3,490 CPU-seconds
