@@ -415,12 +415,14 @@ module kpc_dvfs_fsm
   ))
   else $error("kpc_dvfs_fsm: ratio changed during a request");
 
+  // Judge the acknowledge of the launch cycle, because a peer may answer in
+  // the first cycle of the request
   a_vr_no_req_before_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(v_req_q) |-> !ack_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(v_req_q) |-> !$past(ack_i))
   else $error("kpc_dvfs_fsm: voltage request raised with ack still high");
 
   a_cg_no_req_before_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(f_req_q) |-> !lock_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(f_req_q) |-> !$past(lock_i))
   else $error("kpc_dvfs_fsm: clock request raised with lock still high");
 
   // Voltage raise before frequency raise, frequency lowered before voltage
