@@ -180,16 +180,19 @@ module kpc_alloc_core
   logic a3_valid_q;
   core_t a3_core_q;
   part_t a3_part_q;
+  logic a3_member_q;
   pwr_core_t a3_tot_q;
   pwr_core_t a3_guar_q;
   logic a4_valid_q;
   core_t a4_core_q;
   part_t a4_part_q;
+  logic a4_member_q;
   pwr_core_t a4_tot_q;
   pwr_core_t a4_guar_q;
   logic a5_valid_q;
   core_t a5_core_q;
   part_t a5_part_q;
+  logic a5_member_q;
   pwr_core_t a5_tot_q;
   pwr_core_t a5_guar_q;
   logic a6_valid_q;
@@ -453,6 +456,7 @@ module kpc_alloc_core
       a3_valid_q      <= 1'b0;
       a3_core_q       <= '0;
       a3_part_q       <= '0;
+      a3_member_q     <= 1'b0;
       a3_tot_q        <= '0;
       a3_guar_q       <= '0;
     end else begin
@@ -474,6 +478,7 @@ module kpc_alloc_core
       a3_valid_q <= a2_valid_q && !clear_i;
       a3_core_q <= a2_core_q;
       a3_part_q <= a2_part_q;
+      a3_member_q <= a2_member_q;
       a3_tot_q <= a2_member_q ? sat_core(a3_tot_sum) : '0;
       a3_guar_q <= a2_member_q ? sat_core(a3_guar_sum) : '0;
     end
@@ -493,11 +498,13 @@ module kpc_alloc_core
       a4_valid_q    <= 1'b0;
       a4_core_q     <= '0;
       a4_part_q     <= '0;
+      a4_member_q   <= 1'b0;
       a4_tot_q      <= '0;
       a4_guar_q     <= '0;
       a5_valid_q    <= 1'b0;
       a5_core_q     <= '0;
       a5_part_q     <= '0;
+      a5_member_q   <= 1'b0;
       a5_tot_q      <= '0;
       a5_guar_q     <= '0;
       a6_valid_q    <= 1'b0;
@@ -517,13 +524,16 @@ module kpc_alloc_core
       a4_valid_q <= a3_valid_q && !clear_i;
       a4_core_q  <= a3_core_q;
       a4_part_q  <= a3_part_q;
+      a4_member_q <= a3_member_q;
       a4_guar_q  <= (a3_guar_q < a3_tot_q) ? a3_guar_q : a3_tot_q;
-      if (a3_valid_q && tot_diff[PwrW]) begin
+      // Touch only the budget of a member's partition, since the map entry of
+      // a core outside every partition may lie beyond the array
+      if (a3_valid_q && a3_member_q && tot_diff[PwrW]) begin
         a4_tot_q                <= pwr_core_t'(tot_remain_q[a3_part_q]);
         tot_remain_q[a3_part_q] <= '0;
       end else begin
         a4_tot_q <= a3_tot_q;
-        if (a3_valid_q) begin
+        if (a3_valid_q && a3_member_q) begin
           tot_remain_q[a3_part_q] <= tot_diff[PwrW-1:0];
         end
       end
@@ -531,6 +541,7 @@ module kpc_alloc_core
       a5_valid_q <= a4_valid_q && !clear_i;
       a5_core_q  <= a4_core_q;
       a5_part_q  <= a4_part_q;
+      a5_member_q <= a4_member_q;
       a5_tot_q   <= a4_tot_q;
       a5_guar_q  <= (a4_guar_q < a4_tot_q) ? a4_guar_q : a4_tot_q;
 
@@ -538,12 +549,12 @@ module kpc_alloc_core
       a6_last_q  <= a5_core_q == core_t'(NC - 1);
       a6_core_q  <= a5_core_q;
       a6_tot_q   <= a5_tot_q;
-      if (a5_valid_q && guar_diff[PwrW]) begin
+      if (a5_valid_q && a5_member_q && guar_diff[PwrW]) begin
         a6_guar_q                <= pwr_core_t'(guar_remain_q[a5_part_q]);
         guar_remain_q[a5_part_q] <= '0;
       end else begin
         a6_guar_q <= a5_guar_q;
-        if (a5_valid_q) begin
+        if (a5_valid_q && a5_member_q) begin
           guar_remain_q[a5_part_q] <= guar_diff[PwrW-1:0];
         end
       end

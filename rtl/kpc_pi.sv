@@ -124,6 +124,7 @@ module kpc_pi
   logic last_part;
   logic part_in_use;
   part_idx_t sum_part;
+  logic sum_member;
   gain_t gain;
   prod_t product;
   prod_t shifted;
@@ -145,6 +146,7 @@ module kpc_pi
   assign last_part = part_q == PartCntW'(NP - 1);
   assign part_in_use = part_count_t'(part_q) < glob_i.parts_in_use;
   assign sum_part = core_map_i[core_q];
+  assign sum_member = int'(sum_part) < NP;
 
   // Combine the held flags of each core and its domain
   for (genvar c = 0; c < NC; c++) begin : g_core_snap
@@ -231,7 +233,7 @@ module kpc_pi
     end else if (state_q == PiIdle && alloc_done_i) begin
       grant_q <= '0;
       part_hold_q <= '0;
-    end else if (state_q == PiSum) begin
+    end else if (state_q == PiSum && sum_member) begin
       grant_q[sum_part] <= grant_q[sum_part] + grant_t'(core_budget_i[core_q]);
       if (core_snap[core_q]) begin
         part_hold_q[sum_part] <= 1'b1;
