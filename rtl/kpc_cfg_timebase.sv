@@ -58,6 +58,7 @@ module kpc_cfg_timebase
 
   logic                   div_start;
   logic                   div_busy;
+  logic                   unused_div_busy;
   logic                   div_done;
   logic   [DividendW-1:0] div_quot;
 
@@ -68,12 +69,15 @@ module kpc_cfg_timebase
   time_t                  next_period;
   time_t                  next_bucket;
 
-  // Recompute the reciprocal after every timebase write
-  assign div_start = stale_q && !div_busy;
+  // Restart the reciprocal at every timebase write, so that a write during a
+  // running division costs no more than a single write
+  assign div_start = stale_q;
+  assign unused_div_busy = div_busy;
 
   kpc_div #(
       .DividendW(DividendW),
-      .DivisorW (TimeW)
+      .DivisorW (TimeW),
+      .Restart  (1'b1)
   ) u_div (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

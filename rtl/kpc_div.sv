@@ -2,7 +2,9 @@
 
 module kpc_div #(
     parameter int unsigned DividendW = 32,
-    parameter int unsigned DivisorW = 16
+    parameter int unsigned DivisorW = 16,
+    // A start while busy begins a new division
+    parameter bit          Restart  = 1'b0
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -40,7 +42,7 @@ module kpc_div #(
       divisor_q <= '0;
     end else begin
       done_q <= 1'b0;
-      if (start_i && !busy_q) begin
+      if (start_i && (Restart || !busy_q)) begin
         busy_q    <= 1'b1;
         step_q    <= StepW'(DividendW);
         quot_q    <= dividend_i;
@@ -69,8 +71,10 @@ module kpc_div #(
 
   // Assertions
 `ifndef SYNTHESIS
-  a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q);
+  if (!Restart) begin : g_start_idle
+    a_start_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q);
+  end
 `endif
 
 endmodule
