@@ -332,7 +332,8 @@ the domain starts in phase ``VTOP`` and resynchronizes on the first enable.
      - to ``SETTLE`` when ``lock`` is seen
    * - ``SETTLE``
      - Voltage to ``need(R)`` (rule S3)
-     - to ``RUN`` when that ``ack`` is seen
+     - to ``RUN`` when the acknowledge of a voltage handshake is seen in
+       ``SETTLE`` (rule S3, or rule P during a raise)
    * - ``RUN``
      - Rules F and 1 to 5
      - only by reset
@@ -392,9 +393,9 @@ table with ``P(x) = min(vf_min_i[x] + vf_guard, 255)``.
      - always, because the rail is unknown and the domain launches nothing
        before the switch
    * - ``FBOOT``
-     - ``Vc >= P(63)`` and no voltage request open
+     - ``Vc >= P(63)`` and ``req`` of the voltage channel low
    * - ``SETTLE``, ``RUN``
-     - ``Vc >= P(R)`` and no voltage request open
+     - ``Vc >= P(R)`` and ``req`` of the voltage channel low
 
 The switch is the first cycle from the start of the enable on with
 ``dvfs_en`` high and every domain ready. At its end ``A`` takes ``vf_min_i``

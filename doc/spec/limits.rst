@@ -282,6 +282,12 @@ of the cycle before. The evaluation in cycle 3 therefore reads them in cycle
      - 1 if set, otherwise unchanged until a release at a window close (see
        Release at the window close)
 
+In a reduced configuration 32 is ``Cfg.NumCores``, 4 is
+``Cfg.CoresPerDomain``, the 8 of ``max(n, 8)`` is
+``min(2 * CoresPerDomain, NumCores)``, the record floor 2 is
+``min(2, CoresPerDomain)``, and the sums run over ``Cfg.NumDomains``
+domains.
+
 The socket flag drives ``peak_thr_o`` of every domain. It rises only at
 evaluations, so a record that pushes the socket or a projection over the
 limit throttles every domain in cycle 4, the same cycle in which a rail that
@@ -465,7 +471,7 @@ again in each of the ``ND`` update cycles that follow, from ``c + 2`` to
 was not written since the last restart.
 
 The unit then computes the allowances of the domains in index order. The
-computation of domain ``d`` starts in cycle ``a = c + 12 + 37*d`` and reads
+computation of domain ``d`` starts in cycle ``a = c + ND + 4 + 37*d`` and reads
 ``L = dom_i[d].sust_limit``, ``N = glob_i.bucket_windows``, the running
 sum ``R[d]`` and the averaging length ``w`` in cycle ``a``.
 
@@ -508,15 +514,16 @@ allowances.
 One restoring divider with a 32-bit dividend serves the allowances (33
 cycles per domain), so the last allowance is stored in cycle ``c + 307``.
 This schedule holds when buckets are at least 296 cycles apart. With
-shorter buckets every bucket still enters the ring, and a close that
-arrives while the allowances are being computed starts another pass from
-domain 0 when the current pass ends, so allowances may skip buckets. The
-ring update of a close ``c'`` changes ``w`` and the running sums from cycle
-``c'`` to cycle ``c' + ND + 2``. A computation due to start in one of those
-cycles waits and starts in cycle ``c' + ND + 3``, so every allowance is
-formed from the ``R[d]`` and ``w`` of one close, the latest whose ring
-update has ended. The computations after it move by the same number of
-cycles.
+shorter buckets every bucket still enters the ring. A close whose ring
+update ends before the current pass stores its last allowance starts
+another pass, which starts with domain 0 in the cycle after that store, or
+after a ring update as stated below, so allowances may skip buckets. The
+ring update of a close ``c'`` changes
+``w`` and the running sums from cycle ``c'`` to cycle ``c' + ND + 2``. A
+computation due to start in one of those cycles waits and starts in cycle
+``c' + ND + 3``, so every allowance is formed from the ``R[d]`` and ``w`` of
+one close, the latest whose ring update has ended. The computations after
+it move by the same number of cycles.
 
 Cap and limit power
 ~~~~~~~~~~~~~~~~~~~

@@ -84,10 +84,11 @@ AWUSER and ARUSER carry a 4-bit requester ID.
      - refused
 
 A partition whose index is not below the active MODE.PARTS (the copy in force
-since the last period boundary) has no access at all. A partition that comes
-into use therefore gains access from the cycle after the boundary that
-activates the new MODE.PARTS, and a partition taken out of use loses it at the
-same point. A refused access returns SLVERR, changes no state (it does not
+since the last period boundary) has no access at all. The firewall uses the
+MODE.PARTS in force in cycle 2 of a write and in cycle 1 of a read. A
+partition that comes into use therefore gains access from the cycle after
+the boundary that activates the new MODE.PARTS, and a partition taken out of
+use loses it at the same point. A refused access returns SLVERR, changes no state (it does not
 load the energy high-word latch and sends no counter request) and reads as
 zero.
 
@@ -103,7 +104,9 @@ state in each of the following cases. Every other access returns OKAY.
    * - Case
      - Applies to
    * - Address not in the register map, or the entry of a core, domain,
-       partition or sensor that the configuration does not contain
+       partition, sensor or event that the configuration does not contain
+       (a telemetry counter of an absent core or domain is not such an
+       entry and reads 0 with OKAY)
      - reads and writes
    * - Requester refused by the firewall
      - reads and writes
@@ -117,8 +120,8 @@ state in each of the following cases. Every other access returns OKAY.
      - writes to WINDOW_CYCLES and PERIOD_WINDOWS
    * - BUCKET_WINDOWS of 0
      - writes to BUCKET_WINDOWS
-   * - MODE.POLICY of 3, MODE.ACTION of 3, MODE.PARTS of 0 or above the
-       number of partitions (8)
+   * - MODE.POLICY of 3, MODE.ACTION of 3, MODE.PARTS of 0 or above
+       Cfg.NumParts (8 at full size)
      - writes to MODE
    * - SUST_WINDOW of 0 or above 64
      - writes to SUST_WINDOW
@@ -227,7 +230,7 @@ Global block
      - RW Sh
      - 0x00000100
      - POLICY: 0 fair share, 1 strict priority, 2 hard cap. ACTION: 0 stretch,
-       1 throttle, 2 both. PARTS: partitions in use, 1 to 8. PRED_EN enables
+       1 throttle, 2 both. PARTS: partitions in use, 1 to Cfg.NumParts. PRED_EN enables
        droop prediction (see Droop prediction).
    * - 0x00C
      - STATUS
@@ -892,12 +895,15 @@ returns the latch as last loaded (0 after reset).
 Interrupt status bits
 ---------------------
 
-IRQ_STATUS holds one bit per cause. The telemetry unit sets a bit in every
-cycle its cause is present. Writing 1 to a bit of IRQ_STATUS (in a byte whose
-strobe is set) sends a one-cycle clear for that bit in cycle 3 of the write,
-so the bit reads as 0 from cycle 4 unless its cause is still present. If a cause is present in the clear
-cycle the bit stays set. Writing 0 has no effect. The interrupt output is the
-OR of the status bits enabled in IRQ_EN.
+IRQ_STATUS holds one bit per cause. Each cause reaches the telemetry unit in
+the cycle in which its own chapter gives the flag, with no register between,
+and the telemetry unit sets the bit in every cycle its cause is present, so
+the bit reads 1 from the cycle after the first cycle of the cause. Writing 1
+to a bit of IRQ_STATUS (in a byte whose strobe is set) sends a one-cycle
+clear for that bit in cycle 3 of the write, so the bit reads as 0 from cycle
+4 unless its cause is still present. If a cause is present in the clear cycle
+the bit stays set. Writing 0 has no effect. The interrupt output is the OR of
+the status bits enabled in IRQ_EN.
 
 .. list-table::
    :header-rows: 1
@@ -993,7 +999,8 @@ strobe.
 When the timebase group loads at a boundary, the window and period counts
 restart with the new values, so the next window is WINDOW_CYCLES (new) cycles
 long and the next period strobe comes after PERIOD_WINDOWS (new) windows. A
-bucket in progress ends after at most BUCKET_WINDOWS (new) further windows.
+bucket in progress ends at the earlier of its old end and BUCKET_WINDOWS (new)
+further windows.
 
 Collisions
 ----------
