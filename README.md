@@ -295,7 +295,7 @@ sustained cap at the present voltage), about four times the architecture's estim
 The whole top at its smallest legal size (2 cores, 1 domain, 1 partition, 1
 event, `syn/kpc_top_pnr.sv`) synthesizes to about 124,000 cells (141,000
 at release 1.0, with the counters on flops), far beyond the 30,000 cells
-that the flow routes in an hour here, so `make pnr` lays out each of its 18
+that the flow routes in an hour here, so `make pnr` lays out each of its 19
 units (17 at release 1.0) on its own from one config and one SDC, several
 at a time. The configuration unit and the current limiter are thin and are laid
 out as their parts. Setup checks carry 50 ps of clock uncertainty and hold
@@ -783,7 +783,7 @@ missed target or a weakness found by a test, a probe or reasoning.
   specified and is not checked by any test.
 - `slow_hang_leak_fault` was written from the thermal rules by a reviewer
   who had read the RTL, so it is not an independent test.
-- The design is 408,342 cells, about four times the architecture's estimate
+- The design is 430,266 cells, about four times the architecture's estimate
   of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work
   was offset by the review fixes; see Area.
 - The telemetry counters use two `fakeram7_128x64` macros, 32 of 128 words
@@ -815,10 +815,16 @@ missed target or a weakness found by a test, a probe or reasoning.
   and the timebase registers are shadowed as well, so the first period cannot
   be made shorter. The both action, an action change during a droop and more
   than one domain are not exercised at gate level.
-- `make synth` times data pins only. Recovery and removal checks and the
-  paths from the synchronized reset, which also gates the AXI readies, are
-  left to the layout flow, because the reset net is unbuffered before
-  placement. Hold is not checked before clock tree synthesis.
+- No flow builds or times the synchronized reset across the block.
+  `make synth` times data pins only, before placement, with recovery and
+  removal checks off and every path from the reset synchronizer cut.
+  `make pnr` lays out each unit alone and times its `rst_ni` as an input
+  port with the same port delays as the other inputs. The buffer tree from
+  the synchronizer to the reset pins of the units (about 40,000 flops with
+  an asynchronous reset in the Yosys elaboration of the full-size RTL), the
+  release of reset at every flop in one cycle, and the paths from that tree
+  through the reset-gated AXI readies and valids are left to the
+  integrator. Hold is not checked before clock tree synthesis.
 - slang with `-Werror` on the layout top (one domain) reports four shift
   counts at or above the operand width in `kpc_alloc_dom`. The result of
   those shifts is 0, the only domain, as intended, and `make lint` at full
