@@ -72,8 +72,9 @@ sampled. The voltage code is dom_state_i[c / CoresPerDomain].vcode and the
 temperature is temp_i[c], both as seen in cycle g. The finished estimate appears
 on est_o in cycle g+11.
 
-A core that strobes while no other core is pending is granted in cycle t+1, and
-its estimate appears in cycle t+12. When all 32 cores strobe in the same cycle
+A core that strobes while no other core is pending, with no grant made in
+cycles t-2 to t, is granted in cycle t+1, and its estimate appears in cycle
+t+12. When all 32 cores strobe in the same cycle
 t, core c is granted in cycle t+1+4c and its estimate appears in cycle t+12+4c,
 so the last one appears in cycle t+136. A pending core waits at most 128 cycles
 for its grant, so a core that strobes every 160 cycles or slower never
