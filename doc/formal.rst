@@ -262,8 +262,10 @@ cycle, within these constraints:
 
 * The regulator and the clock generator follow the four-phase protocol and
   nothing more: ``ack`` (``lock``) rises only while ``req`` is high and falls
-  only while ``req`` is low, with no bound on the delay. They may start with
-  the acknowledge high.
+  only while ``req`` is low, with no bound on the delay. The acknowledge may
+  rise in the first cycle with ``req`` high and fall in the first cycle with
+  ``req`` low, and the cover task reaches both on each channel. They may
+  start with the acknowledge high.
 * The 64 entries of the programmed table are free and non-decreasing. The
   table may change in any cycle that follows a cycle with ``dvfs_en`` and
   ``active_o`` both low, as the register file allows, so writes between a
@@ -1023,8 +1025,9 @@ few occur.
      - Stimulus per seed
    * - ``tb_kpc_dvfs_seq_sva``
      - 2 domains
-     - 200,000 cycles, responders with random delays, table changes while
-       disabled, block resets
+     - 200,000 cycles, responders with random delays, one edge in four
+       answered in the same cycle, table changes while disabled, block
+       resets
    * - ``tb_kpc_droop_resp_sva``
      - 1 domain of 4 cores
      - 40 segments of 5,000 cycles from reset, half with the action at
@@ -1051,7 +1054,10 @@ against the next allocation. The allocator testbench passes on seeds 1, 2
 and 3, with 74 to 86 fitting and 78 to 90 oversubscribed publications, 15
 to 22 cores on missing partitions and at most 1,030 cycles from strobe to
 publication per seed. The droop, prediction and sequencer testbenches pass
-on seeds 1, 2 and 3. The droop testbench checks the release slot and the
+on seeds 1, 2 and 3. The sequencer testbench fails unless each seed sees at
+least 100 acknowledges and locks that rise in the first request cycle and
+100 that fall in the first cycle with the request low, and it saw 250 to
+310 of each per seed. The droop testbench checks the release slot and the
 bound with the same model and counters as the proof, with 16-bit counters
 and no limit on the stagger. It fails unless at least 1,000 drops, 100
 carried cycles, 1,000 slot steps, 1,000 waiting cycles and 100 release steps

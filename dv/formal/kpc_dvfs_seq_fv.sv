@@ -397,6 +397,18 @@ module kpc_dvfs_seq_fv
     end
   end
 
+  // Reach acknowledges that rise in the first request cycle and fall in the
+  // first cycle with the request low
+  always_comb begin
+    if (!first_q && rst_n_q && rst_ni) begin
+      c_ack_first_cycle : cover (!vr_req_q[0].req && vr_req[0].req && ack_i[0]);
+      c_lock_first_cycle : cover (!cg_req_q[0].req && cg_req[0].req && lock_i[0]);
+      c_ack_fall_first_cycle : cover (vr_req_q[0].req && ack_q[0] && !vr_req[0].req && !ack_i[0]);
+      c_lock_fall_first_cycle :
+      cover (cg_req_q[0].req && lock_q[0] && !cg_req[0].req && !lock_i[0]);
+    end
+  end
+
   // Relate the sequencer state to the acknowledges. These white-box invariants
   // are proved like every other assertion and make the properties above
   // inductive.

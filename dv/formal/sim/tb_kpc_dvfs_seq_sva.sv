@@ -34,8 +34,8 @@ module tb_kpc_dvfs_seq_sva;
   logic       [NumDom-1:0] dom_floor = '0;
   logic       [NumDom-1:0] dom_stretch = '0;
   logic       [NumDom-1:0] peak_thr = '0;
-  vr_rsp_t    [NumDom-1:0] vr_rsp = '0;
-  cg_rsp_t    [NumDom-1:0] cg_rsp = '0;
+  vr_rsp_t    [NumDom-1:0] vr_rsp;
+  cg_rsp_t    [NumDom-1:0] cg_rsp;
   vr_req_t    [NumDom-1:0] vr_req;
   cg_req_t    [NumDom-1:0] cg_req;
   dom_state_t [NumDom-1:0] dom_state;
@@ -112,24 +112,35 @@ module tb_kpc_dvfs_seq_sva;
 
   assign act_table = (active && !active_q) ? vf_min_q : act_table_q;
 
-  // Four-phase responders with random delays
+  // Four-phase responders with random delays. One edge in four is answered
+  // in the same cycle, so an acknowledge also rises in the first request
+  // cycle and falls in the first cycle with the request low.
   for (genvar d = 0; d < NumDom; d++) begin : g_env
     int unsigned v_wait = 0;
     int unsigned f_wait = 0;
+    logic v_ack_q = 1'b0;
+    logic f_lock_q = 1'b0;
+    logic v_now = 1'b0;
+    logic f_now = 1'b0;
+
+    assign vr_rsp[d].ack  = v_now ? vr_req[d].req : v_ack_q;
+    assign cg_rsp[d].lock = f_now ? cg_req[d].req : f_lock_q;
 
     always_ff @(posedge clk) begin
-      if (vr_req[d].req != vr_rsp[d].ack) begin
-        if (v_wait == 0) begin
-          vr_rsp[d].ack <= vr_req[d].req;
-          v_wait <= $urandom_range(6);
+      if (vr_req[d].req != v_ack_q) begin
+        if (v_now || v_wait == 0) begin
+          v_ack_q <= vr_req[d].req;
+          v_wait  <= $urandom_range(6);
+          v_now   <= ($urandom_range(3) == 0);
         end else begin
           v_wait <= v_wait - 1;
         end
       end
-      if (cg_req[d].req != cg_rsp[d].lock) begin
-        if (f_wait == 0) begin
-          cg_rsp[d].lock <= cg_req[d].req;
+      if (cg_req[d].req != f_lock_q) begin
+        if (f_now || f_wait == 0) begin
+          f_lock_q <= cg_req[d].req;
           f_wait <= $urandom_range(8);
+          f_now <= ($urandom_range(3) == 0);
         end else begin
           f_wait <= f_wait - 1;
         end
@@ -274,9 +285,21 @@ module tb_kpc_dvfs_seq_sva;
   int unsigned lowers = 0;
   int unsigned volts = 0;
   int unsigned switch_raises = 0;
+  int unsigned first_acks = 0;
+  int unsigned first_locks = 0;
+  int unsigned first_ack_falls = 0;
+  int unsigned first_lock_falls = 0;
+  vr_req_t [NumDom-1:0] vr_req_q = '0;
+  cg_req_t [NumDom-1:0] cg_req_q = '0;
 
   always @(posedge clk) begin
+    vr_req_q <= vr_req;
+    cg_req_q <= cg_req;
     for (int unsigned d = 0; d < NumDom; d++) begin
+      if (rst_n && !vr_req_q[d].req && vr_req[d].req && vr_rsp[d].ack) first_acks++;
+      if (rst_n && !cg_req_q[d].req && cg_req[d].req && cg_rsp[d].lock) first_locks++;
+      if (rst_n && vr_req_q[d].req && !vr_req[d].req && !vr_rsp[d].ack) first_ack_falls++;
+      if (rst_n && cg_req_q[d].req && !cg_req[d].req && !cg_rsp[d].lock) first_lock_falls++;
       if (rst_n && cg_req[d].req && cg_rsp[d].lock) begin
         if (cg_req[d].ratio > dom_state[d].ratio) raises++;
         else lowers++;
@@ -363,9 +386,16 @@ module tb_kpc_dvfs_seq_sva;
     end
 
     $display("voltage raises before a table switch %0d", switch_raises);
+    $display("answered in the first cycle: %0d ack and %0d lock rises, %0d ack and %0d lock falls",
+             first_acks, first_locks, first_ack_falls, first_lock_falls);
     if (raises < 100 || lowers < 100 || volts < 200 || switch_raises < 10) begin
       $display("too few handshakes: raises %0d, lowers %0d, voltage steps %0d, before a switch %0d",
                raises, lowers, volts, switch_raises);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    if (first_acks < 100 || first_locks < 100 || first_ack_falls < 100 || first_lock_falls < 100) begin
+      $display("too few acknowledges raised or lowered in the first cycle");
       $display("TEST FAILED");
       $fatal(1);
     end

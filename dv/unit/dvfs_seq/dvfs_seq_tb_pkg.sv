@@ -13,7 +13,9 @@ package dvfs_seq_tb_pkg;
     SyncRun
   } sync_e;
 
-  // Four-phase responder for a regulator or a clock generator
+  // Four-phase responder for a regulator or a clock generator. With at_once
+  // set it raises the acknowledge in the first cycle it sees the request and
+  // lowers it in the first cycle it sees the request low.
   class hs_device;
     string name;
     int value;
@@ -31,6 +33,9 @@ package dvfs_seq_tb_pkg;
     bit dropped;
     bit late_fell;
     int late_acks;
+    bit at_once;
+    int first_cycle_acks;
+    int first_cycle_releases;
 
     function new(string name, int value, int max_rise, int max_fall);
       this.name = name;
@@ -47,6 +52,9 @@ package dvfs_seq_tb_pkg;
       dropped = 0;
       late_fell = 0;
       late_acks = 0;
+      at_once = 0;
+      first_cycle_acks = 0;
+      first_cycle_releases = 0;
     endfunction
 
     // Advance one cycle with the request seen in this cycle
@@ -57,8 +65,13 @@ package dvfs_seq_tb_pkg;
           if (req) begin
             pend_value = req_value;
             pending = 1;
-            count = $urandom_range(max_rise, min_rise);
+            count = at_once ? 0 : $urandom_range(max_rise, min_rise);
             phase = 1;
+            // Answer in the first cycle of the request
+            if (at_once && !silent) begin
+              acknowledge();
+              first_cycle_acks++;
+            end
           end
         end
         1: begin
@@ -75,20 +88,15 @@ package dvfs_seq_tb_pkg;
             end
           end
           if (phase == 1 && (req || dropped) && !silent) begin
-            if (count == 0) begin
-              ack = 1;
-              value = pend_value;
-              pending = 0;
-              acks++;
-              if (dropped) late_acks++;
-              phase = 2;
-            end else begin
-              count--;
-            end
+            if (count == 0) acknowledge();
+            else count--;
           end
         end
         2: begin
-          if (!req) begin
+          if (!req && at_once) begin
+            release_ack();
+            first_cycle_releases++;
+          end else if (!req) begin
             count = $urandom_range(max_fall, 0);
             phase = 3;
             if (count == 0) release_ack();
@@ -99,6 +107,15 @@ package dvfs_seq_tb_pkg;
           else count--;
         end
       endcase
+    endfunction
+
+    function void acknowledge();
+      ack = 1;
+      value = pend_value;
+      pending = 0;
+      acks++;
+      if (dropped) late_acks++;
+      phase = 2;
     endfunction
 
     function void release_ack();

@@ -18,6 +18,9 @@ runs=(
   "resync 9" "resync 10"
   "fboot_table_raise 14" "fboot_table_raise 15"
   "enable_in_reset 16"
+  "resync 17 +PEERS=same_cycle +HS_TIMEOUT=50" "resync 18 +PEERS=mixed"
+  "storm 19 +PEERS=same_cycle +HS_TIMEOUT=50" "storm 20 +PEERS=mixed"
+  "reset_mid_raise 21 +PEERS=same_cycle"
 )
 
 bash "$root/dv/scripts/unit_tb.sh" dvfs_seq "$out" "" \

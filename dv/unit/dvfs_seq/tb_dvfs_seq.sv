@@ -107,6 +107,8 @@ module tb_dvfs_seq;
   int floor_hits;
   int timeouts_seen;
   string test_name;
+  string peer_mode;
+  bit peers_mixed;
   int trace_dom = -1;
   int trace_from;
 
@@ -298,6 +300,10 @@ module tb_dvfs_seq;
           expect_eq(ratio_f[d], ref_m[d].exp_ratio, $sformatf("dom %0d launched ratio", d));
         if (rose_v) launches_v++;
         if (rose_f) launches_f++;
+        if (rose_v && prev_ack[d])
+          fail($sformatf("dom %0d voltage launch decided with ack high", d));
+        if (rose_f && prev_lock[d])
+          fail($sformatf("dom %0d clock launch decided with lock high", d));
         check_after_late_ack(d, rose_v, rose_f);
         if (prev_req_v[d] && !prev_ack[d] && (!req_v[d] || code_v[d] != prev_code_v[d]))
           fail($sformatf("dom %0d voltage request not held until ack", d));
@@ -341,6 +347,10 @@ module tb_dvfs_seq;
 
     // Step the regulator and clock generator models, check the rail
     for (int d = 0; d < ND; d++) begin
+      if (peers_mixed) begin
+        vr[d].at_once = $urandom_range(1, 0) == 1;
+        cg[d].at_once = $urandom_range(1, 0) == 1;
+      end
       vr[d].step(req_v[d], code_v[d]);
       cg[d].step(req_f[d], ratio_f[d]);
       if (vr[d].late_fell) late_fall_v[d] = cycle_count;
@@ -507,6 +517,15 @@ module tb_dvfs_seq;
     end
   endtask
 
+  // A same-cycle peer finishes a raise within its first cycle, so take the
+  // raise that the reference expects at this edge. The reset then comes in the
+  // first request cycle, with the acknowledge already high.
+  function automatic bit raise_starts(int d);
+    if (peer_mode != "same_cycle") return 0;
+    return (ref_m[d].exp_launch_v && ref_m[d].exp_code > vr[d].value) ||
+        (ref_m[d].exp_launch_f && ref_m[d].exp_ratio > cg[d].value);
+  endfunction
+
   task automatic test_reset_mid_raise(int rounds);
     for (int i = 0; i < rounds; i++) begin
       int victim = -1;
@@ -523,7 +542,8 @@ module tb_dvfs_seq;
         run(1, 1);
         for (int d = 0; d < ND; d++)
         if (victim < 0 && ((vr_req[d].req && int'(vr_req[d].code) > vr[d].value) ||
-              (cg_req[d].req && int'(cg_req[d].ratio) > cg[d].value)))
+              (cg_req[d].req && int'(cg_req[d].ratio) > cg[d].value) ||
+              raise_starts(d)))
           victim = d;
       end
       if (victim < 0) fail("no raise found to reset");
@@ -758,6 +778,24 @@ module tb_dvfs_seq;
     settle_and_check("after resync");
   endtask
 
+  // Require acknowledges raised and lowered in the first cycle on both channels
+  function automatic void check_first_cycle_answers();
+    int acks_v = 0;
+    int acks_f = 0;
+    int releases_v = 0;
+    int releases_f = 0;
+    for (int d = 0; d < ND; d++) begin
+      acks_v += vr[d].first_cycle_acks;
+      acks_f += cg[d].first_cycle_acks;
+      releases_v += vr[d].first_cycle_releases;
+      releases_f += cg[d].first_cycle_releases;
+    end
+    $display("first-cycle answers: %0d ack and %0d lock rises, %0d ack and %0d lock falls", acks_v,
+             acks_f, releases_v, releases_f);
+    if (acks_v == 0 || acks_f == 0 || releases_v == 0 || releases_f == 0)
+      fail("a channel never answered in the first cycle of a request or of its release");
+  endfunction
+
   initial begin
     int seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "storm";
@@ -815,6 +853,19 @@ module tb_dvfs_seq;
       prev_lock[d] = 0;
       prev_din[d] = din[d];
     end
+
+    // Choose the peers, same_cycle and mixed answer in the first request cycle
+    if (!$value$plusargs("PEERS=%s", peer_mode)) peer_mode = "delayed";
+    peers_mixed = peer_mode == "mixed";
+    if (peer_mode == "same_cycle") begin
+      for (int d = 0; d < ND; d++) begin
+        vr[d].at_once = 1;
+        cg[d].at_once = 1;
+      end
+    end else if (peer_mode != "delayed" && !peers_mixed) begin
+      fail($sformatf("unknown peer mode %s", peer_mode));
+    end
+    if (peer_mode != "delayed") $display("peers %s", peer_mode);
     dvfs_en = test_name == "enable_in_reset";
     pi_valid = 0;
     prev_rst_low = 1;
@@ -865,6 +916,7 @@ module tb_dvfs_seq;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
+    if (peer_mode != "delayed") check_first_cycle_answers();
     $display("summary: %0d cycles, %0d checks, %0d voltage and %0d clock handshakes,", cycle_count,
              checks, launches_v, launches_f);
     $display("         %0d floor arrivals timed, %0d timeout cycles, %0d table switches, %0d errors",
