@@ -825,6 +825,19 @@ missed target or a weakness found by a test, a probe or reasoning.
   release of reset at every flop in one cycle, and the paths from that tree
   through the reset-gated AXI readies and valids are left to the
   integrator. Hold is not checked before clock tree synthesis.
+- The configuration struct is checked only by simulation assertions. The
+  sizes that are built and tested are the full size, the layout top (2
+  cores, 1 domain, 1 partition) and the two-die testbench's die (8 cores, 2
+  domains of 4, 2 partitions). A review of other sizes found that
+  CoresPerDomain 3 finds a core's domain by a shift, so the allocator's
+  domain stage reads past its core arrays and the rail check takes a wrong
+  domain (assertion `a_slots` only), that NumDomains 3, 5 or 7 has no ring
+  macro shape (an elaboration error), that 1 core does not build, and that
+  4 or more cores not a multiple of 4 leave the last cores out of the
+  allocator's level search (assertion `a_lanes_divide` only).
+- The RAM, synchronizer and reset synchronizer wrappers carry no
+  assertions. The rule that macro read data is valid only in the cycle
+  after a read is checked by the testbench's macro models alone.
 - slang with `-Werror` on the layout top (one domain) reports four shift
   counts at or above the operand width in `kpc_alloc_dom`. The result of
   those shifts is 0, the only domain, as intended, and `make lint` at full
