@@ -26,7 +26,7 @@ VERILATOR_SIM_FLAGS += -F $(COV_F)
 endif
 export COVERAGE
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-netlists pnr-full gate gate-smoke gate-throttle formal model mutants test test-header test-unit test-ref test-top test-models tb tb-plain coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-netlists pnr-full gate gate-smoke gate-throttle formal model mutants test test-header test-unit test-ref test-top test-reduced test-models tb tb-plain tb-reduced coverage coverage-report clean
 
 all: lint test elab
 
@@ -58,8 +58,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	bash syn/elab.sh $(RTL_F) $(TOP) $(BUILD)/elab $(MACRO_F)
 
-## test: register header, unit testbenches, the reference model self-test, top-level tests, two-die tests and the model checks
-test: test-header test-unit test-ref test-top test-d2d test-models
+## test: register header, unit testbenches, the reference model self-test, top-level tests, layout top tests, two-die tests and the model checks
+test: test-header test-unit test-ref test-top test-reduced test-d2d test-models
 
 ## test-header: gcc builds sw/kpc_regs.h and its values are checked against the register tables
 test-header:
@@ -135,6 +135,24 @@ $(TB2_BIN): $(TB2_DEPS)
 
 test-d2d: $(TB2_BIN)
 	bash dv/scripts/run_top_tests.sh $(TB2_BIN) dv/tests2/d2d_tests.txt $(BUILD)/d2d
+
+## tb-reduced, test-reduced: directed tests of the layout top kpc_top_pnr, built
+## without coverage, TEST_JOBS tests at a time (JOBS unless set)
+TBR_F    := dv/tb_reduced/kpc_reduced_tb.f
+TBR_OBJ  := $(BUILD)/tb_reduced
+TBR_BIN  := $(TBR_OBJ)/Vkpc_reduced_tb
+TBR_DEPS := $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null) syn/kpc_top_pnr.sv \
+	$(wildcard dv/tb_reduced/*.sv dv/tb_reduced/*.svh) $(TBR_F) dv/scripts/verilator_sim.f
+
+tb-reduced: $(TBR_BIN)
+
+$(TBR_BIN): $(TBR_DEPS)
+	@mkdir -p $(TBR_OBJ)
+	verilator -f dv/scripts/verilator_sim.f -j $(JOBS) -f $(RTL_F) -f $(MACRO_F) -f $(TBR_F) --top-module kpc_reduced_tb \
+		-Mdir $(TBR_OBJ) -o Vkpc_reduced_tb
+
+test-reduced: $(TBR_BIN)
+	TEST_JOBS=$${TEST_JOBS:-$(JOBS)} bash dv/scripts/run_top_tests.sh $(TBR_BIN) dv/tb_reduced/tests.txt $(BUILD)/reduced
 
 ## test-models: NumPy estimation and SciPy loop checks on the traces of test-top
 test-models:
