@@ -383,6 +383,185 @@ class kpc_axi_master extends kpc_scoreboard;
     rd_sem.put();
   endtask
 
+  // Wait for the falling edge inside a chosen cycle. The caller must come
+  // before that edge, otherwise the access starts late and the error says so.
+  task automatic wait_negedge_of(longint unsigned cycle0, string what);
+    @(negedge vif.clk);
+    while (vif.cycle < cycle0) @(negedge vif.clk);
+    if (vif.cycle != cycle0) error($sformatf("%s planned for cycle %0d starts late in cycle %0d", what, cycle0, vif.cycle));
+  endtask
+
+  // Write with AW and W presented together in a chosen cycle and BREADY held
+  // high, so that cycle 0 of the write is that cycle whenever both readies are
+  // up. The access records the handshake cycles it got.
+  task automatic write_at(input longint unsigned cycle0, input logic [15:0] addr, input logic [31:0] data,
+                          output axi_access_t acc, input logic [3:0] strb = 4'hF,
+                          input logic [3:0] user = RequesterMgmt);
+    int unsigned ep;
+    int unsigned n = 0;
+    bit aw_done = 1'b0, w_done = 1'b0;
+    longint unsigned hs_aw = 0, hs_w = 0;
+    wr_sem.get();
+    ep = epoch;
+    acc.write = 1'b1;
+    acc.addr = addr;
+    acc.data = data;
+    acc.strb = strb;
+    acc.user = user;
+    acc.status = AxiOkay;
+    acc.hs_cycle = 0;
+    acc.resp_cycle = 0;
+    acc.done_cycle = 0;
+    wait_negedge_of(cycle0, $sformatf("write 0x%04h", addr));
+
+    // Present both channels
+    if (!vif.rst_n || epoch != ep) acc.status = AxiAborted;
+    else begin
+      vif.axi_req.aw.addr = addr;
+      vif.axi_req.aw.prot = 3'($urandom);
+      vif.axi_req.aw.user = user;
+      vif.axi_req.w.data = data;
+      vif.axi_req.w.strb = strb;
+      vif.axi_req.aw_valid = 1'b1;
+      vif.axi_req.w_valid = 1'b1;
+      vif.axi_req.b_ready = 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n || epoch != ep) begin
+          acc.status = AxiAborted;
+          break;
+        end
+        if (!aw_done && vif.axi_rsp.aw_ready) begin
+          aw_done = 1'b1;
+          hs_aw = vif.cycle;
+        end
+        if (!w_done && vif.axi_rsp.w_ready) begin
+          w_done = 1'b1;
+          hs_w = vif.cycle;
+        end
+        @(negedge vif.clk);
+        if (aw_done) vif.axi_req.aw_valid = 1'b0;
+        if (w_done) vif.axi_req.w_valid = 1'b0;
+        if (aw_done && w_done) break;
+        if (++n >= timeout_cycles) begin
+          acc.status = AxiTimeout;
+          break;
+        end
+      end
+    end
+    acc.hs_cycle = (hs_aw > hs_w) ? hs_aw : hs_w;
+
+    // Take the response in its first cycle
+    n = 0;
+    while (acc.status == AxiOkay) begin
+      @(posedge vif.clk);
+      if (!vif.rst_n || epoch != ep) begin
+        acc.status = AxiAborted;
+        break;
+      end
+      if (vif.axi_rsp.b_valid) begin
+        acc.resp_cycle = vif.cycle;
+        acc.done_cycle = vif.cycle;
+        case (vif.axi_rsp.b_resp)
+          RespOkay: acc.status = AxiOkay;
+          RespSlverr: acc.status = AxiSlverr;
+          default: acc.status = AxiBadResp;
+        endcase
+        @(negedge vif.clk);
+        break;
+      end
+      if (++n >= timeout_cycles) acc.status = AxiTimeout;
+    end
+    bus_idle_write();
+    if (trace)
+      info($sformatf("write 0x%04h = 0x%08h strb %h user %0d planned for %0d: AW at %0d, W at %0d, B %s at %0d",
+                     addr, data, strb, user, cycle0, hs_aw, hs_w, status_name(acc.status), acc.done_cycle));
+    if (acc.status == AxiTimeout) error($sformatf("write 0x%04h timed out", addr));
+    if (acc.status == AxiBadResp) error($sformatf("write 0x%04h returned a reserved response", addr));
+    last_write = acc;
+    foreach (observers[i]) observers[i].access_done(acc);
+    wr_sem.put();
+  endtask
+
+  // Read with AR presented in a chosen cycle and RREADY high from the start,
+  // so that the register is sampled in the cycle after the chosen one
+  task automatic read_at(input longint unsigned cycle0, input logic [15:0] addr, output axi_access_t acc,
+                         input logic [3:0] user = RequesterMgmt);
+    int unsigned ep;
+    int unsigned n = 0;
+    rd_sem.get();
+    ep = epoch;
+    acc.write = 1'b0;
+    acc.addr = addr;
+    acc.data = '0;
+    acc.strb = '0;
+    acc.user = user;
+    acc.status = AxiOkay;
+    acc.hs_cycle = 0;
+    acc.resp_cycle = 0;
+    acc.done_cycle = 0;
+    wait_negedge_of(cycle0, $sformatf("read 0x%04h", addr));
+
+    // Present the address with the data channel ready
+    if (!vif.rst_n || epoch != ep) acc.status = AxiAborted;
+    else begin
+      vif.axi_req.ar.addr = addr;
+      vif.axi_req.ar.prot = 3'($urandom);
+      vif.axi_req.ar.user = user;
+      vif.axi_req.ar_valid = 1'b1;
+      vif.axi_req.r_ready = 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n || epoch != ep) begin
+          acc.status = AxiAborted;
+          break;
+        end
+        if (vif.axi_rsp.ar_ready) begin
+          acc.hs_cycle = vif.cycle;
+          break;
+        end
+        if (++n >= timeout_cycles) begin
+          acc.status = AxiTimeout;
+          break;
+        end
+      end
+      @(negedge vif.clk);
+      vif.axi_req.ar_valid = 1'b0;
+    end
+
+    // Take the data in its first cycle
+    n = 0;
+    while (acc.status == AxiOkay) begin
+      @(posedge vif.clk);
+      if (!vif.rst_n || epoch != ep) begin
+        acc.status = AxiAborted;
+        break;
+      end
+      if (vif.axi_rsp.r_valid) begin
+        acc.resp_cycle = vif.cycle;
+        acc.done_cycle = vif.cycle;
+        acc.data = vif.axi_rsp.r.data;
+        case (vif.axi_rsp.r.resp)
+          RespOkay: acc.status = AxiOkay;
+          RespSlverr: acc.status = AxiSlverr;
+          default: acc.status = AxiBadResp;
+        endcase
+        @(negedge vif.clk);
+        break;
+      end
+      if (++n >= timeout_cycles) acc.status = AxiTimeout;
+    end
+    bus_idle_read();
+    if (trace)
+      info($sformatf("read 0x%04h user %0d planned for %0d: AR at %0d, R %s at %0d data 0x%08h", addr, user, cycle0,
+                     acc.hs_cycle, status_name(acc.status), acc.done_cycle, acc.data));
+    if (acc.status == AxiTimeout) error($sformatf("read 0x%04h timed out", addr));
+    if (acc.status == AxiBadResp) error($sformatf("read 0x%04h returned a reserved response", addr));
+    last_read = acc;
+    foreach (observers[i]) observers[i].access_done(acc);
+    rd_sem.put();
+  endtask
+
   function void bus_idle_write();
     vif.axi_req.aw_valid = 1'b0;
     vif.axi_req.w_valid  = 1'b0;

@@ -27,6 +27,10 @@ class kpc_cg_model extends kpc_scoreboard;
   // acknowledged when set, and abandoned on the spot when clear
   bit        finish_dropped = 1'b0;
   bit        last_req = 1'b0;
+  // Lock from the live pins in the first cycle of the request, and drop the
+  // lock in the first cycle with the request low
+  bit        same_cycle = 1'b0;
+  virtual kpc_tb_if vif;
 
   function new(int unsigned domain);
     super.new($sformatf("cg%0d", domain));
@@ -41,8 +45,18 @@ class kpc_cg_model extends kpc_scoreboard;
     ratio_new = ratio_now;
   endfunction
 
+  // Switch to locking in the cycle of the request
+  function void answer_in_cycle(virtual kpc_tb_if vif);
+    this.vif = vif;
+    same_cycle = 1'b1;
+  endfunction
+
   // Advance one cycle with the request seen in this cycle
   function void step(longint unsigned cycle, cg_req_t req, bit rst_active);
+    if (same_cycle) begin
+      step_same_cycle(cycle, vif.cg_req[domain], rst_active || !vif.rst_n);
+      return;
+    end
     if (trace && req.req != last_req)
       info($sformatf("cycle %0d req %0b ratio %0d (running %0d, lock %0b)", cycle, req.req, req.ratio, ratio_now, lock));
     last_req = req.req;
@@ -98,6 +112,53 @@ class kpc_cg_model extends kpc_scoreboard;
         if (++timer >= release_delay) begin
           lock = 1'b0;
           state = CgIdle;
+        end
+      end
+    endcase
+  endfunction
+
+  // Follow the request of the present cycle, read at the falling edge. The
+  // clock runs at the new ratio from the first request cycle, which locks.
+  function void step_same_cycle(longint unsigned cycle, cg_req_t req, bit rst_active);
+    if (trace && req.req != last_req)
+      info($sformatf("cycle %0d req %0b ratio %0d (running %0d, lock %0b)", cycle, req.req, req.ratio, ratio_now, lock));
+    last_req = req.req;
+    if (state != CgIdle && req.req) begin
+      checks++;
+      if (!(req.ratio == ratio_t'(ratio_new))) error($sformatf("ratio changed from %0d to %0d while the request was open", ratio_new, req.ratio));
+    end
+    case (state)
+      CgIdle: begin
+        if (req.req && !rst_active) begin
+          ratio_new = req.ratio;
+          requests++;
+          req_cycle = cycle;
+          if (silent) begin
+            in_transition = (ratio_new != ratio_now);
+            state = CgLocking;
+          end else begin
+            ratio_now = ratio_new;
+            in_transition = 1'b0;
+            lock = 1'b1;
+            state = CgLocked;
+          end
+        end
+      end
+      CgLocked: begin
+        if (!req.req) begin
+          lock = 1'b0;
+          state = CgIdle;
+        end
+      end
+      default: begin
+        // Only a silent generator waits here, and only a block reset may drop its request
+        if (!req.req) begin
+          checks++;
+          if (!rst_active) error($sformatf("request for ratio %0d raised in cycle %0d dropped before lock in cycle %0d",
+                                           ratio_new, req_cycle, cycle));
+          state = CgIdle;
+          ratio_now = ratio_new;
+          in_transition = 1'b0;
         end
       end
     endcase

@@ -28,6 +28,10 @@ class kpc_vr_model extends kpc_scoreboard;
   bit        finish_dropped = 1'b0;
   bit        last_req = 1'b0;
   longint unsigned req_cycle = 0;
+  // Answer from the live pins in the first cycle of the request, and lower
+  // the ack in the first cycle with the request low
+  bit        same_cycle = 1'b0;
+  virtual kpc_tb_if vif;
 
   function new(int unsigned domain);
     super.new($sformatf("vr%0d", domain));
@@ -42,8 +46,18 @@ class kpc_vr_model extends kpc_scoreboard;
     code_target = code_now;
   endfunction
 
+  // Switch to answering in the cycle of the request
+  function void answer_in_cycle(virtual kpc_tb_if vif);
+    this.vif = vif;
+    same_cycle = 1'b1;
+  endfunction
+
   // Advance one cycle with the request seen in this cycle
   function void step(longint unsigned cycle, vr_req_t req, bit rst_active);
+    if (same_cycle) begin
+      step_same_cycle(cycle, vif.vr_req[domain], rst_active || !vif.rst_n);
+      return;
+    end
     if (trace && req.req != last_req)
       info($sformatf("cycle %0d req %0b code %0d (rail %0d, ack %0b)", cycle, req.req, req.code, code_now, ack));
     last_req = req.req;
@@ -105,6 +119,49 @@ class kpc_vr_model extends kpc_scoreboard;
         if (++timer >= release_delay) begin
           ack = 1'b0;
           state = VrIdle;
+        end
+      end
+    endcase
+  endfunction
+
+  // Follow the request of the present cycle, read at the falling edge. The
+  // rail takes the code at once, so the ack rises in the first request cycle.
+  function void step_same_cycle(longint unsigned cycle, vr_req_t req, bit rst_active);
+    if (trace && req.req != last_req)
+      info($sformatf("cycle %0d req %0b code %0d (rail %0d, ack %0b)", cycle, req.req, req.code, code_now, ack));
+    last_req = req.req;
+    if (state != VrIdle && req.req) begin
+      checks++;
+      if (!(req.code == vcode_t'(code_target))) error($sformatf("code changed from %0d to %0d while the request was open", code_target, req.code));
+    end
+    case (state)
+      VrIdle: begin
+        if (req.req && !rst_active) begin
+          code_target = req.code;
+          requests++;
+          req_cycle = cycle;
+          state = VrRamp;
+          if (!silent) begin
+            code_now = code_target;
+            ack = 1'b1;
+            state = VrAcked;
+          end
+        end
+      end
+      VrAcked: begin
+        if (!req.req) begin
+          ack = 1'b0;
+          state = VrIdle;
+        end
+      end
+      default: begin
+        // Only a silent regulator waits here, and only a block reset may drop its request
+        if (!req.req) begin
+          checks++;
+          if (!rst_active) error($sformatf("request for code %0d raised in cycle %0d dropped before ack in cycle %0d",
+                                           code_target, req_cycle, cycle));
+          state = VrIdle;
+          code_target = code_now;
         end
       end
     endcase

@@ -123,3 +123,8 @@
 `KPC_TEST(ind_pred_ratio)
 `KPC_TEST(ind_pred_caps)
 `endif
+// Independent checks of same-cycle handshake peers and timebase writes against the strobe
+`KPC_TEST(ind_seq_fast_peer)
+`ifdef KPC_PWR_PROBE
+`KPC_TEST(ind_tb_double_write)
+`endif
