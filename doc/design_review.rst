@@ -12,14 +12,18 @@ state that only an event which it prevents itself could clear, R-35 and
 R-36 from the design and the first target runs of droop prediction,
 R-37 from the simulation model of the RAM macros, R-38 and R-39 from the
 measured ring of the droop release, R-40 to R-43 from the protocol model of
-the die-to-die budget exchange, and R-44 and R-45 from its tests. DR-14 to DR-17 are the review findings
+the die-to-die budget exchange, R-44 and R-45 from its tests, and R-46 to
+R-48 from peers that answer in the first request cycle, the reduced build
+in Verilator and timebase writes close to a strobe. DR-14 to DR-17 are the review findings
 against the prediction plan, DR-18 the finding against the release
 stagger, and DR-19 to DR-22 the findings against the die-to-die budget
 exchange. The table
 keeps each failing case, its severity, the fix now in the design and the test
 or run that covers it. Test names are top-level tests of ``make test-top``
-unless they name a unit testbench (``dv/unit/<unit>``) or start with
-``d2d_``, which are tests of the two-die testbench (``make test-d2d``).
+unless they name a unit testbench (``dv/unit/<unit>``), start with
+``d2d_``, which are tests of the two-die testbench (``make test-d2d``), or
+start with ``kpc_reduced_``, which are tests of the layout top
+(``make test-reduced``).
 
 The RTL never had the faults of DR-19 to DR-22, so each finding's test was
 shown failing on a copy with the plan's original rule put back by the mutant
@@ -949,3 +953,43 @@ first report only at the first capped publish). All four failed.
        division is rounded down (Die-to-die budget exchange, The split).
      - ``d2d_split_ref_test`` (41 hand-worked cases), ``d2d_weight_test``,
        the proof ``kpc_d2d_split``
+   * - R-46
+     - Medium
+     - A regulator or clock generator may raise its acknowledge in the first
+       cycle with ``req`` high. With such peers and HS_TIMEOUT 50 every
+       simulation stopped in that cycle on ``a_vr_no_req_before_release``,
+       which checked the acknowledge of the first request cycle instead of
+       the launch decision cycle (``a_cg_no_req_before_release`` likewise).
+       The sequencing logic was right. No testbench peer could answer in
+       that cycle, so no test saw it.
+     - Both assertions check the acknowledge of the decision cycle. The
+       top-level models, the sequencer's unit testbench peers and the SVA
+       bench's responders can answer in the first request cycle.
+     - ``ind_seq_fast_peer``, ``kpc_reduced_ack_test``, the same-cycle runs
+       of ``dv/unit/dvfs_seq``, ``tb_kpc_dvfs_seq_sva`` (``make formal``),
+       the first-cycle covers of ``kpc_dvfs_seq cover``
+   * - R-47
+     - Medium
+     - In the layout top (1 partition) a core mapped to partition 6 belongs
+       to no partition, but the PI unit's sum step wrote its grant and hold
+       flag at the map entry unchecked. Verilator cuts the index and wrote
+       entry 0, so the core's guard flag held partition 0's integrator at
+       every update and PRATIO(0) stayed at the floor (0x08). A Yosys
+       netlist drops the write, so the RTL meant different things in
+       different tools. The allocator's core phase wrote its remaining
+       partition budgets at a cut map entry for every core in the same way.
+     - Both write only for a core whose map entry is below NumParts (the
+       allocator's membership travels with the index).
+     - ``kpc_reduced_guard_test`` (PRATIO(0) 0x12, 0x1C, 0x26, 0x28, 0x28,
+       0x28 at the six updates), ``dv/unit/pi``, ``dv/unit/alloc``
+   * - R-48
+     - Low
+     - Two timebase writes a few cycles apart whose second write's cycle 2
+       was 28 to about 50 cycles before a period strobe loaded the group one
+       period late (STATUS 0x62 after the strobe), because the reciprocal
+       division for the first write had to end before the second one
+       started.
+     - A timebase write restarts the division, so the last write alone
+       decides the load. The sustained limit keeps its divider as it was.
+     - ``ind_tb_double_write`` (28 cycles loads, 27 stays pending, single
+       writes as controls), ``kpc_reduced_timebase_test``
