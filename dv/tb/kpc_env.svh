@@ -140,11 +140,8 @@ class kpc_env;
     snap.sensor = vif.sensor;
     snap.plat_pwr_limit = vif.plat_pwr_limit;
     released_cycles = next_release_count(released_cycles, snap.rst_n, snap.rst_pulse);
-    if (released_cycles == rst_sync_stages + 1) begin
-      release_cycle = vif.cycle;
-      vf_mon.block_release();
-    end
-    vf_mon.sample(vif.cycle);
+    if (released_cycles == rst_sync_stages + 1) release_cycle = vif.cycle;
+    vf_mon.sample(vif.cycle, snap.axi_rsp);
     stream.push(snap);
     ->sampled;
   endfunction

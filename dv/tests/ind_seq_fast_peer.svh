@@ -148,11 +148,7 @@ class ind_seq_fast_peer extends slow_test_base;
     therm_changes++;
   endfunction
 
-  // Enable with the B response taken in cycle 3. The invariant monitor moves
-  // to a new table when the master reports the write, while a generator that
-  // locks in the first request cycle can lock under the new table from cycle 5
-  // of the write, so a B response held back by BREADY would leave the monitor
-  // behind the block.
+  // Enable with the write presented in a chosen cycle
   task automatic enable_now(int unsigned ctrl);
     axi_access_t acc;
     env.axi.write_at(env.vif.cycle + 2, RegCtrl, ctrl, acc);

@@ -22,6 +22,7 @@
 `KPC_TEST(slow_floor_silent_vr)
 `KPC_TEST(slow_reset_raise)
 `KPC_TEST(slow_vf_reenable)
+`KPC_TEST(slow_vf_late_b)
 `KPC_TEST(slow_peak_current)
 `KPC_TEST(slow_sock_late_step)
 `KPC_TEST(slow_thermal_trip)

@@ -30,6 +30,8 @@ class slow_seq_check extends kpc_ref_model;
   bit creq_prev[MaxDomains];
   bit vfree_prev[MaxDomains];
   bit cfree_prev[MaxDomains];
+  bit vack_prev[MaxDomains];
+  bit lock_prev[MaxDomains];
   int unsigned vcode_open[MaxDomains];
   int unsigned cratio_open[MaxDomains];
   bit v_acked[MaxDomains];
@@ -74,6 +76,9 @@ class slow_seq_check extends kpc_ref_model;
       creq_prev[d] = 1'b0;
       vfree_prev[d] = 1'b0;
       cfree_prev[d] = 1'b0;
+      // Count an acknowledge unseen before the first checked cycle as high
+      vack_prev[d] = 1'b1;
+      lock_prev[d] = 1'b1;
       v_acked[d] = 1'b0;
       c_locked[d] = 1'b0;
       repair[d] = 1'b0;
@@ -319,8 +324,11 @@ class slow_seq_check extends kpc_ref_model;
       end
     end
 
-    vfree_prev[d] = !vreq && !vack;
-    cfree_prev[d] = !creq && !clk_lock;
+    // Free from the cycle after the acknowledge is first seen low
+    vfree_prev[d] = !vreq && !vack && !vack_prev[d];
+    cfree_prev[d] = !creq && !clk_lock && !lock_prev[d];
+    vack_prev[d]  = vack;
+    lock_prev[d]  = clk_lock;
     vreq_prev[d]  = vreq;
     creq_prev[d]  = creq;
   endfunction
