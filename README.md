@@ -100,6 +100,7 @@ findings and their tests are in `doc/design_review.rst`, the formal proofs in
 | `dv/ref/` | Transaction-level reference model (allocation, PI, sequencer targets) and the power-path probe |
 | `dv/tests/` | Top-level tests, the test list `top_tests.txt` and the known-failure list |
 | `dv/unit/` | Unit testbenches of the droop path, droop response, droop predictor (with a steady-traffic bench of the predictor and ramp limiter), estimator, allocator, sequencer, PI, current limits, thermal units and the exchange unit (two units with a peer, link and allocator model) |
+| `dv/tb_reduced/` | Directed testbench of the layout top `kpc_top_pnr` (2 cores, 1 domain, 1 partition): AXI master on exact cycles, core strobes, peers that answer in the same cycle or later, a rail check and a timebase model, and its test list |
 | `dv/tb2/`, `dv/tests2/` | Two-die testbench: two reduced tops on a sideband model with latency, drops and link-down episodes, the budget monitor, the split reference, the report and exchange checkers, and its tests |
 | `dv/model/` | Murphi model of the exchange protocol (`make model`) |
 | `dv/common/` | Testbench package of the droop response and prediction testbenches: one-domain configuration, episode count, check and error tally with the verdict |
@@ -126,9 +127,10 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `kpc_top`, docutils on `doc/` |
-| `make test` | The header check, 12 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on), the two-die tests of `dv/tests2/d2d_tests.txt` and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
+| `make test` | The header check, 12 unit testbenches, the reference model self-test, the top-level tests of `dv/tests/top_tests.txt` (fixed seeds, random initial state, assertions on), the layout top tests of `dv/tb_reduced/tests.txt`, the two-die tests of `dv/tests2/d2d_tests.txt` and the NumPy and SciPy model checks. The simulations are built with coverage (`COVERAGE=0` builds without) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Merges the line, branch and cover-group data of the runs of `make test` (rerunning only runs whose data are stale), reports per file, per unit and in total, and fails below 90% or on a cover bin with no hit that `dv/coverage/exclusions.txt` does not list with a reason. Report in `build/coverage/report.txt` |
+| `make test-reduced` | The layout top tests alone (`make tb-reduced`, built without coverage) |
 | `make test-d2d` | The two-die tests alone, on the two-die testbench (`make tb2`, built without coverage). Each die is a reduced top of 8 cores in 2 domains of 4 and 2 partitions, with a control period of 40,000 cycles |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst`, then the same properties as SVA in Verilator |
 | `make model` | The Murphi model of the exchange protocol, safety and settling runs, with rumur (not in CI) |
@@ -194,12 +196,15 @@ reset timebase unless the test says otherwise.
 | Stuck sensor at a load step | healthy sensor never faulted | no fault; frozen sensor faulted after 10.2 buckets | `make test-top` (`slow_stuck_step`) |
 | PROCHOT during a raise, silent regulator | floor reached | 159 cycles (bound from the specification 315) | `make test-top` (`slow_floor_silent_vr`) |
 | Voltage never below the V/F minimum | every cycle | 0 violations, monitor armed in every cycle including table changes between disable and enable | `make test-top` (`slow_dvfs_storm`, `slow_vf_reenable`) |
+| Timebase load after back-to-back writes | at the first period strobe 28 or more cycles after cycle 2 of the last write | second write 28 cycles before the strobe loads (STATUS 0x22, new PERIOD_RECIP), 27 stays pending and loads at the next strobe, single writes alike, in both builds | `make test-top` (`ind_tb_double_write`), `make test-reduced` (`kpc_reduced_timebase_test`) |
+| Peers that acknowledge in the first request cycle | no assertion, every rule of DVFS sequencing kept | 0 errors: at seed 1, 1,200 handshakes in 248,126 cycles, every one answered in the first request cycle; 2,858 first-cycle acknowledges in the sequencer bench's storm | `make test-top` (`ind_seq_fast_peer`), `make test-reduced` (`kpc_reduced_ack_test`), `make test-unit` (`dv/unit/dvfs_seq`) |
+| Core mapped outside the partitions of the layout top, guard on | partition 0's loop not held by it | PRATIO(0) 0x12, 0x1C, 0x26, 0x28, 0x28, 0x28 at the six updates | `make test-reduced` (`kpc_reduced_guard_test`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
 | Line coverage | 90% | 99.4% (827 of 832 points), 30 points excluded with reasons, the exchange unit 98.1% | `make coverage` |
 | Branch coverage | 90% | 98.6% (1,253 of 1,271), the exchange unit 98.7% | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 387 of 402 hit, 21 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached, and the three exchange interrupt causes, which a single standalone die cannot raise and the two-die tests raise), 0 holes, the prediction groups and the exchange unit testbench's groups included | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 55 rows: 52 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors; the rows of the exchange are caught by the exchange unit testbench and the two-die tests | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +579.4 ps worst setup slack, 0 of 91,086 endpoints violating, 430,266 cells with the die-to-die exchange (408,342 and +578.1 ps with the release stagger, 407,613 with the predictor and the counters on macros, +464.2 ps and 401,956 cells at release 1.0, -274.8 ps before the socket check registered the platform limit) | `make synth` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +579.4 ps worst setup slack, 0 of 91,092 endpoints violating, 430,641 cells, 50,070 flops (+464.2 ps and 401,956 cells at release 1.0) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
 beside the other stages) passes from a clean clone with an empty HOME and
@@ -238,28 +243,28 @@ heavier load the same tasks took up to ten times the CPU time.
 Cells, flops and area per unit from `make synth` at full size (ASAP7 cells,
 before placement). The "before" column is the design before the area work
 and the review fixes, the "release" column release 1.0, and the "now"
-columns the present RTL, with droop prediction and the telemetry counters
-on RAM macros (run on the RTL of this commit, 2,242 s of synthesis).
+columns the RTL of this commit (823 s of synthesis on 4 threads).
 
 | Unit | Cells before | Cells release | Cells now | Flops now | Area now (um2) |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| alloc | 79,650 | 74,907 | 76,080 | 9,982 | 9,930.7 |
-| cfg | 59,007 | 54,813 | 56,628 | 8,135 | 7,108.5 |
-| cur_lim | 24,070 | 39,310 | 39,818 | 3,170 | 4,986.6 |
+| alloc | 79,650 | 74,907 | 79,672 | 10,407 | 10,369.5 |
+| cfg | 59,007 | 54,813 | 57,929 | 8,338 | 7,263.7 |
+| cur_lim | 24,070 | 39,310 | 39,591 | 3,170 | 4,968.4 |
+| d2d | | | 16,370 | 1,315 | 2,114.8 |
 | droop_fe | 23,616 | 25,376 | 25,376 | 2,304 | 3,501.5 |
-| droop_pred | | | 20,671 | 1,472 | 2,563.0 |
-| droop_resp | 12,428 | 12,780 | 12,690 | 1,074 | 1,525.1 |
+| droop_pred | | | 20,569 | 1,472 | 2,560.2 |
+| droop_resp | 12,428 | 12,780 | 15,667 | 1,218 | 1,857.0 |
 | dvfs_seq | 24,465 | 35,965 | 35,965 | 1,162 | 3,728.2 |
-| pi | 19,231 | 19,179 | 19,087 | 845 | 2,206.7 |
-| pwr_est | 88,081 | 78,859 | 78,795 | 14,228 | 11,490.3 |
-| ramp_lim | 12,242 | 10,616 | 11,825 | 976 | 1,453.3 |
-| telem | 14,273 | 14,733 | 16,658 | 2,762 | 2,385.5 |
-| therm | 12,212 | 13,867 | 13,934 | 1,796 | 1,764.1 |
+| pi | 19,231 | 19,179 | 18,602 | 845 | 2,141.3 |
+| pwr_est | 88,081 | 78,859 | 78,741 | 14,228 | 11,467.8 |
+| ramp_lim | 12,242 | 10,616 | 11,011 | 976 | 1,366.2 |
+| telem | 14,273 | 14,733 | 17,158 | 2,835 | 2,447.5 |
+| therm | 12,212 | 13,867 | 13,905 | 1,796 | 1,769.7 |
 | kpc_ram_sp (wrapper) | 20,882 | 21,470 | 4 | 0 | 2,205.4 |
 | kpc_rst_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
 | kpc_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
-| kpc_top (glue) | 72 | 77 | 78 | 0 | 7.4 |
-| **Total** | 390,233 | 401,956 | 407,613 | 47,910 | 54,857.9 |
+| kpc_top (glue) | 72 | 77 | 77 | 0 | 7.4 |
+| **Total** | 390,233 | 401,956 | 430,641 | 50,070 | 57,770.3 |
 
 The RAM wrapper now holds three macros, the sustained ring
 (`fakeram7_64x256`) and the telemetry counters (two `fakeram7_128x64` side
@@ -783,7 +788,7 @@ missed target or a weakness found by a test, a probe or reasoning.
   specified and is not checked by any test.
 - `slow_hang_leak_fault` was written from the thermal rules by a reviewer
   who had read the RTL, so it is not an independent test.
-- The design is 430,266 cells, about four times the architecture's estimate
+- The design is 430,641 cells, about four times the architecture's estimate
   of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work
   was offset by the review fixes; see Area.
 - The telemetry counters use two `fakeram7_128x64` macros, 32 of 128 words
