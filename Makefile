@@ -26,7 +26,7 @@ VERILATOR_SIM_FLAGS += -F $(COV_F)
 endif
 export COVERAGE
 
-.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-netlists pnr-full gate gate-smoke gate-throttle formal model mutants test test-header test-unit test-ref test-top test-reduced test-models tb tb-plain tb-reduced coverage coverage-report clean
+.PHONY: all lint lint-verilator lint-slang lint-doc elab synth pnr pnr-netlists pnr-full reset-timing gate gate-smoke gate-throttle formal model mutants test test-header test-unit test-ref test-top test-reduced test-models tb tb-plain tb-reduced coverage coverage-report clean
 
 all: lint test elab
 
@@ -215,6 +215,11 @@ gate-smoke: $(GATE_NETLIST)
 
 gate-throttle: $(GATE_NETLIST)
 	bash dv/gate/run.sh $(GATE_NETLIST) $(BUILD)/gate throttle
+
+## reset-timing: the same netlist placed with its clock tree, the reset tree buffered,
+## and reset release and every path from the reset synchronizer timed at WC and BC
+reset-timing: $(GATE_NETLIST)
+	NUM_CORES=$(PNR_CORES) bash syn/reset_timing.sh $(GATE_NETLIST) $(BUILD)/reset_timing
 
 clean:
 	rm -rf $(BUILD)

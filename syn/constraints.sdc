@@ -45,7 +45,8 @@ set_load 2.0 [all_outputs]
 # The external reset is asynchronous to clk and only reaches the reset synchronizer,
 # which asserts it at once and releases it two clock edges later. No timed path
 # starts at the pin, so it is cut here. make synth also cuts the paths from the
-# synchronized reset (see sta.tcl), and no flow times them at the top.
+# synchronized reset (see sta.tcl), and make reset-timing times them on the
+# placed reduced top.
 # A unit laid out on its own takes the synchronized reset at its rst_ni port, so
 # there the port is timed like any other input.
 if {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) in $kpc_tops} {

@@ -18,8 +18,8 @@ read_sdc $sdc
 
 # Time data pins only, and nothing from the synchronized reset. Before placement
 # that reset is one unbuffered net to every flop, so its delay means nothing yet.
-# No flow here builds or times that net. The unit layouts time rst_ni only as
-# an input port, so the reset tree and its paths are left to the integrator.
+# make reset-timing builds and times that net on the placed reduced top. The
+# unit layouts time rst_ni only as an input port.
 set sta_recovery_removal_checks_enabled 0
 set reset_regs [get_cells -hierarchical u_rst_sync*q_o*]
 if {[llength $reset_regs] == 0} {

@@ -139,6 +139,7 @@ make lint test elab coverage formal mutants
 | `make pnr` | Layout of the reduced top unit by unit, each unit synthesized on its own with the OpenROAD flow, `PNR_JOBS` units at a time on `PNR_CORES` threads each, checked for routing, router DRC and setup and hold slack at WC and BC (not in CI) |
 | `make pnr-netlists` | The per-unit synthesis of `make pnr` alone, with the cells and SHA-256 of every unit netlist (not in CI) |
 | `make pnr-full` | Layout of the sustained-limit unit at full size, its ring on the RAM macro, with the same configuration, constraints and checks, and the paths into and out of the macro timed at WC and BC (not in CI) |
+| `make reset-timing` | The netlist of `make gate` placed by the flow with its clock tree and the synchronized reset buffered, then timed at WC and BC on placement parasitics with recovery and removal checks on: reset release at every reset pin and every path from the reset synchronizer, through the reset-gated AXI readies and valids to the ports. Fails on negative slack, a reset pin not timed from the synchronizer or a missing figure (not in CI, about 30 minutes and 2.3 GB) |
 | `make gate` | The reduced top's synthesized netlist in Icarus with the ASAP7 cell models, from X through reset; fails on any unknown control output (not in CI) |
 | `make gate-smoke` | The same netlist: identification and register reads over AXI and a droop step on core 0 (not in CI) |
 | `make gate-throttle` | The same netlist for 40,330 cycles: a droop step in the stretch action, the throttle action written to MODE taking over at the first period boundary, then a droop step on core 0 and its paced release in the throttle action. Fails on a wrong dispatch or stretch value or edge, an unknown control output or the cycle watchdog (not in CI, about 80 CPU-minutes) |
@@ -820,16 +821,22 @@ missed target or a weakness found by a test, a probe or reasoning.
   and the timebase registers are shadowed as well, so the first period cannot
   be made shorter. The both action, an action change during a droop and more
   than one domain are not exercised at gate level.
-- No flow builds or times the synchronized reset across the block.
-  `make synth` times data pins only, before placement, with recovery and
-  removal checks off and every path from the reset synchronizer cut.
-  `make pnr` lays out each unit alone and times its `rst_ni` as an input
-  port with the same port delays as the other inputs. The buffer tree from
-  the synchronizer to the reset pins of the units (about 40,000 flops with
-  an asynchronous reset in the Yosys elaboration of the full-size RTL), the
-  release of reset at every flop in one cycle, and the paths from that tree
-  through the reset-gated AXI readies and valids are left to the
-  integrator. Hold is not checked before clock tree synthesis.
+- The synchronized reset's distribution is timed on the placed reduced top
+  only (`make reset-timing`), with parasitics estimated from placement, no
+  derating and a reset tree that the flow buffers like any high-fanout net
+  (a repeater chain 11 deep, not a balanced tree). The full size, about
+  40,000 flops with an asynchronous reset in the Yosys elaboration, is
+  neither built nor timed, and neither is the minimum reset pulse width.
+  `make synth` times data pins only, before placement, and `make pnr` times
+  each unit's `rst_ni` as an input port. Hold is not checked before clock
+  tree synthesis in `make synth`.
+- The whole-design section of the `make reset-timing` report, which its
+  verdict does not read, shows -25.68 ps of WC setup on the placed reduced
+  top, from the input `plat_pwr_limit_i[18]` to the exchange unit's
+  `grant_valid_o`. With the clock propagated the flow inserted 11,732 hold
+  buffers on input-port paths, whose port delays assume an ideal clock.
+  The unit layouts, which time these paths through their own port delays,
+  pass. The path is not fixed.
 - The configuration struct is checked only by simulation assertions. The
   sizes that are built and tested are the full size, the layout top (2
   cores, 1 domain, 1 partition) and the two-die testbench's die (8 cores, 2
