@@ -528,8 +528,8 @@ Complete runs
 -------------
 
 Each run below is a ``.ci/run`` from a clean clone with an empty HOME and
-``CI=true``. The 2-core runs were pinned with ``taskset -c 0,1`` while
-other builds ran on the other 6 cores.
+``CI=true``. The 2-core runs were pinned with ``taskset -c 0,1``, the first
+three while other builds ran on the other 6 cores.
 
 .. list-table::
    :header-rows: 1
@@ -570,6 +570,21 @@ other builds ran on the other 6 cores.
      - 528 s, 425 CPU-s
      - 21 CPU-s
      - 3,490 s
+   * - With the die-to-die exchange and the layout top tests, 8 cores, a
+       gate-level simulation beside it
+     - 1,015 s
+     - 630 s, 2,557 CPU-s
+     - 375 s, 2,361 CPU-s
+     - 401 s, 869 CPU-s
+     - 29 CPU-s
+     - 5,816 s
+   * - The same code, 2 cores, the other 6 idle
+     - 2,906 s
+     - 1,643 s, 2,322 CPU-s
+     - 1,252 s, 2,428 CPU-s
+     - 1,030 s, 864 CPU-s
+     - 22 CPU-s
+     - 5,635 s
 
 The top-level runs took 1,801 CPU-seconds before the testbench changes and
 1,238 after them, on the same 2 cores. The one-file unit builds, the split

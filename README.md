@@ -143,7 +143,7 @@ make lint test elab coverage formal mutants
 | `make reset-timing` | The netlist of `make gate` placed by the flow with its clock tree and the synchronized reset buffered, then timed at WC and BC on placement parasitics with recovery and removal checks on: reset release at every reset pin and every path from the reset synchronizer, through the reset-gated AXI readies and valids to the ports. Fails on negative slack, a reset pin not timed from the synchronizer or a missing figure (not in CI, about 30 minutes and 2.3 GB) |
 | `make gate` | The reduced top's synthesized netlist in Icarus with the ASAP7 cell models, from X through reset; fails on any unknown control output (not in CI) |
 | `make gate-smoke` | The same netlist: identification and register reads over AXI and a droop step on core 0 (not in CI) |
-| `make gate-throttle` | The same netlist for 40,330 cycles: a droop step in the stretch action, the throttle action written to MODE taking over at the first period boundary, then a droop step on core 0 and its paced release in the throttle action. Fails on a wrong dispatch or stretch value or edge, an unknown control output or the cycle watchdog (not in CI, about 80 CPU-minutes) |
+| `make gate-throttle` | The same netlist for 40,522 cycles: a droop step in the stretch action, the throttle action written to MODE taking over at the first period boundary, then a droop step on core 0 and its paced release in the throttle action. Fails on a wrong dispatch or stretch value or edge, an unknown control output or the cycle watchdog (not in CI, about 50 minutes of simulation) |
 
 `.ci/run` installs ccache and the Python packages, runs the test command and
 prints the wall and CPU time of each stage. Where that time goes, and how the
@@ -202,7 +202,7 @@ reset timebase unless the test says otherwise.
 | Peers that acknowledge in the first request cycle | no assertion, every rule of DVFS sequencing kept | 0 errors: at seed 1, 1,200 handshakes in 248,126 cycles, every one answered in the first request cycle; 2,858 first-cycle acknowledges in the sequencer bench's storm | `make test-top` (`ind_seq_fast_peer`), `make test-reduced` (`kpc_reduced_ack_test`), `make test-unit` (`dv/unit/dvfs_seq`) |
 | Core mapped outside the partitions of the layout top, guard on | partition 0's loop not held by it | PRATIO(0) 0x12, 0x1C, 0x26, 0x28, 0x28, 0x28 at the six updates | `make test-reduced` (`kpc_reduced_guard_test`) |
 | Foreign writes | SLVERR, no state change | every requester ID, 0 errors | `make test-top` (`kpc_reg_test`) |
-| Line coverage | 90% | 99.4% (827 of 832 points), 30 points excluded with reasons, the exchange unit 98.1% | `make coverage` |
+| Line coverage | 90% | 99.5% (828 of 832 points), 30 points excluded with reasons, the exchange unit 99.1% | `make coverage` |
 | Branch coverage | 90% | 98.6% (1,253 of 1,271), the exchange unit 98.7% | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 387 of 402 hit, 21 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached, and the three exchange interrupt causes, which a single standalone die cannot raise and the two-die tests raise), 0 holes, the prediction groups and the exchange unit testbench's groups included | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most 2) | 55 rows: 52 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors; the rows of the exchange are caught by the exchange unit testbench and the two-die tests | `make mutants` |
@@ -210,17 +210,13 @@ reset timebase unless the test says otherwise.
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
 beside the other stages) passes from a clean clone with an empty HOME and
-`CI=true`. With the die-to-die exchange it passed on all 8 cores in 1,071 s
-and 6,344 CPU-seconds (test stage to 625 s, mutants to 1,071 s, the proofs
-420 s beside them), about 53 minutes of CPU for 2 cores; the 2-core run
-below is of the code before the exchange. Pinned to 2 cores with `taskset -c 0,1`, while other builds used
-the other 6 cores for part of the run, the present code passed in 1,861 s and 3,490 CPU-seconds
-(test stage to 1,201 s, mutants to 1,861 s, the proofs 528 s beside them),
-against 3,466 s and 6,506 CPU-seconds before the CPU cuts. On all 8 cores,
-with other builds beside it, it passed in 1,066 s and 3,608 CPU-seconds
-(test stage to 717 s, mutants to 1,066 s, the proofs 235 s beside them),
-before the last two unit testbench changes. `doc/ci_time.rst` gives
-each stage and what was changed.
+`CI=true`. On all 8 cores of this machine it passed in 1,015 s and 5,816
+CPU-seconds (test stage to 630 s, mutants to 1,015 s, the proofs 401 s
+beside them). Pinned to 2 cores with `taskset -c 0,1`, with the other 6
+cores idle, it passed in 2,906 s and 5,635 CPU-seconds (test stage to
+1,643 s, mutants to 2,906 s, the proofs 1,030 s beside them).
+`doc/ci_time.rst` gives each stage and what was changed to reach these
+times.
 
 ### Formal
 
@@ -690,9 +686,9 @@ missed target or a weakness found by a test, a probe or reasoning.
   draw added M34 to M36. The draw on the changed lines of the droop
   response for the release stagger added M37 to M40, all killed by its unit
   testbench.
-- The CI time is measured on this machine only, and both figures (1,861 s
-  pinned to 2 cores, 1,066 s on 8) were taken with other builds on the
-  machine. No run on an idle machine was made.
+- The CI time is measured on this machine only (2,906 s pinned to 2 of its
+  cores, 1,015 s on all 8), not on a 2-core machine. The 8-core run shared
+  the machine with a gate-level simulation.
 - Mutant M21 is waived (reason in `dv/mutants/waivers.txt`). It is
   equivalent in Verilator only, because Verilator maps an out-of-range write
   onto element 0. M15 is proved equivalent at 4 partitions by 4 cores, where
@@ -703,7 +699,7 @@ missed target or a weakness found by a test, a probe or reasoning.
   points, and saturation, negative-difference and age-saturation branches of
   the allocator, current limiter, PI, sequencer and telemetry are not reached
   by any test.
-- `make gate-throttle` takes about 80 CPU-minutes, because a new droop action
+- `make gate-throttle` takes about 50 minutes of simulation, because a new droop action
   takes effect only at the first period boundary, 40,000 cycles after reset,
   and the timebase registers are shadowed as well, so the first period cannot
   be made shorter. The both action, an action change during a droop and more
