@@ -142,7 +142,7 @@ TBR_F    := dv/tb_reduced/kpc_reduced_tb.f
 TBR_OBJ  := $(BUILD)/tb_reduced
 TBR_BIN  := $(TBR_OBJ)/Vkpc_reduced_tb
 TBR_DEPS := $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null) syn/kpc_top_pnr.sv \
-	$(wildcard dv/tb_reduced/*.sv dv/tb_reduced/*.svh) $(TBR_F) dv/scripts/verilator_sim.f
+	$(wildcard dv/tb_reduced/*.sv dv/tb_reduced/*.svh) dv/tb/kpc_regs.svh $(TBR_F) dv/scripts/verilator_sim.f
 
 tb-reduced: $(TBR_BIN)
 

@@ -15,68 +15,22 @@ module kpc_reduced_tb;
   localparam int unsigned AxiTimeout = 200;
   localparam temp_t CoolCode = 12'h300;
 
-  // Register map
-  localparam logic [15:0] RegCtrl = 16'h0004;
-  localparam logic [15:0] RegMode = 16'h0008;
-  localparam logic [15:0] RegStatus = 16'h000C;
-  localparam logic [15:0] RegWindowCycles = 16'h0010;
-  localparam logic [15:0] RegPeriodWindows = 16'h0014;
-  localparam logic [15:0] RegPeriodRecip = 16'h001C;
-  localparam logic [15:0] RegSocketLimit = 16'h0020;
-  localparam logic [15:0] RegKp = 16'h0024;
-  localparam logic [15:0] RegKi = 16'h0028;
-  localparam logic [15:0] RegGainShift = 16'h002C;
-  localparam logic [15:0] RegRatioLimits = 16'h0030;
-  localparam logic [15:0] RegGuardMargin = 16'h0034;
-  localparam logic [15:0] RegHsTimeout = 16'h003C;
-  localparam logic [15:0] RegRampInterval = 16'h0044;
-  localparam logic [15:0] RegIdleThr = 16'h0050;
-  localparam logic [15:0] RegWeightShift = 16'h0054;
-  localparam logic [15:0] RegIrqStatus = 16'h0070;
-  localparam logic [15:0] RegDomState0 = 16'h0220;
-  localparam logic [15:0] RegDomFlags0 = 16'h0228;
+  `include "kpc_regs.svh"
 
-  localparam logic [31:0] CtrlCapEn = 32'h2;
-  localparam logic [31:0] CtrlDvfsEn = 32'h4;
-  localparam logic [31:0] CtrlGuardEn = 32'h8;
-  localparam logic [31:0] StatusDvfsActive = 32'h04;
-  localparam logic [31:0] StatusVfOk = 32'h20;
-  localparam logic [31:0] StatusTbPending = 32'h40;
   localparam int unsigned IrqTimeoutBit = 9;
   localparam int unsigned FlagsTimeoutBit = 2;
 
-  function automatic logic [15:0] reg_core_map(int unsigned core);
-    return 16'h0400 + 16'(4 * core);
+  function automatic logic [31:0] bit_mask(int unsigned index);
+    return 32'(1) << index;
   endfunction
 
-  function automatic logic [15:0] reg_core_est(int unsigned core);
-    return 16'h0480 + 16'(4 * core);
+  function automatic logic [15:0] core_addr(logic [15:0] base, int unsigned core);
+    return 16'(base + 4 * core);
   endfunction
 
-  function automatic logic [15:0] reg_core_budget(int unsigned core);
-    return 16'h0500 + 16'(4 * core);
-  endfunction
-
-  function automatic logic [15:0] reg_core_guard(int unsigned core);
-    return 16'h0580 + 16'(4 * core);
-  endfunction
-
-  function automatic logic [15:0] reg_weight(int unsigned event_index);
-    return 16'h0600 + 16'(4 * event_index);
-  endfunction
-
-  function automatic logic [15:0] reg_part(int unsigned part, int unsigned offset);
-    return 16'h8000 + 16'(16'h1000 * part) + 16'(offset);
-  endfunction
-
-  localparam int unsigned PartDemand = 'h000;
-  localparam int unsigned PartBudget = 'h014;
-  localparam int unsigned PartAvgPwr = 'h018;
-  localparam int unsigned PartRatio = 'h01C;
-
-  // Reset V/F table, VF_MIN(r) = 60 + 3 * r, and the sequencer's need(r) with VF_GUARD 2
+  // Reset V/F table and the sequencer's need(r) with VF_GUARD 2
   function automatic int unsigned vf_min(int unsigned ratio);
-    return 60 + 3 * ratio;
+    return int'(vf_reset(ratio));
   endfunction
 
   function automatic int unsigned vf_need(int unsigned ratio);

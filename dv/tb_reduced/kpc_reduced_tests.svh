@@ -20,13 +20,13 @@ endfunction
 task automatic expect_state(int unsigned ratio, string what);
   logic [31:0] state;
   logic [31:0] flags;
-  reg_read(RegDomState0, state);
+  reg_read(dom_addr(0, DomState), state);
   check_value($sformatf("%s, STATE(0) (ratio, ratio next, F_BUSY, VCODE = need(%0d))", what, ratio),
               {8'(vf_need(ratio)), 7'd0, 1'b0, 2'd0, 6'(ratio), 2'd0, 6'(ratio)}, state);
   check(state[31:24] >= vf_min(state[5:0]),
         $sformatf("%s: VCODE %0d below VF_MIN %0d of ratio %0d", what, state[31:24], vf_min(state[5:0]),
                   state[5:0]));
-  reg_read(RegDomFlags0, flags);
+  reg_read(dom_addr(0, DomFlags), flags);
   check(!flags[FlagsTimeoutBit], $sformatf("%s: FLAGS(0).TIMEOUT set, FLAGS = 0x%0h", what, flags));
   note($sformatf("%s: STATE(0) = 0x%08h, handshakes %s", what, state, log_text(0, hs_log[0].size())));
 endtask
@@ -59,7 +59,7 @@ task automatic ack_test();
   expect_timebase_load(39_999, 400, 10);
 
   // Resynchronization
-  reg_set(RegCtrl, CtrlDvfsEn);
+  reg_set(RegCtrl, bit_mask(CtrlDvfsEn));
   note("DVFS_EN set, resynchronization");
   wait_handshakes(3, 2_000, "resynchronization");
   expected = $sformatf("V%0d F20 V%0d", vf_need(63), vf_need(20));
@@ -73,7 +73,7 @@ task automatic ack_test();
                 HsTimeout + 1 + 3 * i, hs_cycle[0][i]);
   expect_state(20, "after resynchronization");
   reg_read(RegStatus, data);
-  check((data & StatusDvfsActive) != 0,
+  check(data[StatusDvfsActive],
         $sformatf("STATUS.DVFS_ACTIVE low after resynchronization, STATUS = 0x%02h", data));
 
   // Raise, lowering and raise through the published ceiling
@@ -165,7 +165,7 @@ task automatic guard_test();
   reg_set(RegWindowCycles, 1200);
   reg_set(RegPeriodWindows, 4);
   expect_timebase_load(39_999, 1200, 4);
-  reg_set(reg_weight(0), 64);
+  reg_set(weight_addr(0), 64);
   reg_set(RegWeightShift, 6);
   reg_set(RegIdleThr, 0);
   reg_set(RegGuardMargin, 0);
@@ -175,11 +175,11 @@ task automatic guard_test();
   reg_set(RegRatioLimits, {18'd0, 6'(Ceiling), 2'd0, 6'(Floor)});
   note("one partition, CORE_MAP(0) = 6, CORE_MAP(1) = 0, DEMAND(0) 20 W, SOCKET_LIMIT 40 W");
   reg_set(RegMode, 32'h100);
-  reg_set(reg_core_map(0), 6);
-  reg_set(reg_core_map(1), 0);
-  reg_set(reg_part(0, PartDemand), Demand);
+  reg_set(core_map_addr(0), 6);
+  reg_set(core_map_addr(1), 0);
+  reg_set(part_addr(0, PartDemand), Demand);
   reg_set(RegSocketLimit, SocketLimit);
-  reg_set(RegCtrl, CtrlCapEn | CtrlGuardEn);
+  reg_set(RegCtrl, bit_mask(CtrlCapEn) | bit_mask(CtrlGuardEn));
   note("capping and the budget guard on");
 
   strobe = 39_999;
@@ -192,7 +192,7 @@ task automatic guard_test();
     expected_ratio = Floor + (integrator * (Ceiling - Floor) + 32768) / 65536;
 
     wait_cycle(strobe + ReadOffset);
-    reg_read(reg_part(0, PartRatio), ratio);
+    reg_read(part_addr(0, PartRatio), ratio);
     note($sformatf("update %0d after the period strobe in cycle %0d: PRATIO(0) = 0x%02h, model I = %0d",
                    update, strobe, ratio, integrator));
     sequence_text = {sequence_text, $sformatf(" 0x%02h", ratio)};
@@ -205,13 +205,13 @@ task automatic guard_test();
 
     // Inputs of the loop after the first update
     if (update == 1) begin
-      reg_expect(reg_part(0, PartBudget), Demand, "PART_BUDGET(0), the whole demand");
-      reg_expect(reg_part(0, PartAvgPwr), 0, "AVG_PWR(0), core 1 without events");
-      reg_expect(reg_core_budget(0), 0, "CORE_BUDGET(0) of the core in no partition");
-      reg_expect(reg_core_budget(1), Demand, "CORE_BUDGET(1), the only core of partition 0");
-      reg_expect(reg_core_est(0), Delta, "CORE_EST(0), deltas of 3000 at weight 64 >> 6");
-      reg_expect(reg_core_guard(1), 15, "CORE_GUARD(1), never above its budget");
-      reg_read(reg_core_guard(0), data);
+      reg_expect(part_addr(0, PartBudget), Demand, "PART_BUDGET(0), the whole demand");
+      reg_expect(part_addr(0, PartAvgPwr), 0, "AVG_PWR(0), core 1 without events");
+      reg_expect(core_addr(CoreBudgetBase, 0), 0, "CORE_BUDGET(0) of the core in no partition");
+      reg_expect(core_addr(CoreBudgetBase, 1), Demand, "CORE_BUDGET(1), the only core of partition 0");
+      reg_expect(core_addr(CoreEstBase, 0), Delta, "CORE_EST(0), deltas of 3000 at weight 64 >> 6");
+      reg_expect(core_addr(CoreGuardBase, 1), 15, "CORE_GUARD(1), never above its budget");
+      reg_read(core_addr(CoreGuardBase, 0), data);
       check(data < 15, $sformatf("CORE_GUARD(0) = %0d, expected below 15 (estimate above budget 0)", data));
     end
     strobe += 1200 * 4;
@@ -238,7 +238,7 @@ task automatic restart_guard(longint cycle);
   wait_cycle(cycle);
   reg_write(RegCtrl, 0, start);
   repeat (20) @(negedge clk);
-  reg_write(RegCtrl, CtrlGuardEn, start);
+  reg_write(RegCtrl, bit_mask(CtrlGuardEn), start);
 endtask
 
 // Two timebase writes in a row, the second one's cycle 2 a given number of cycles before a period strobe
@@ -265,19 +265,19 @@ endtask
 // VF_OK for the reset V/F table. The lead of 27 comes first, so that each
 // case starts from a timebase that loaded as specified.
 task automatic timebase_test();
-  localparam logic [31:0] StatusIdle = StatusVfOk;
-  localparam logic [31:0] StatusPublish = StatusVfOk | 32'h2;
+  localparam logic [31:0] StatusIdle = bit_mask(StatusVfOk);
+  localparam logic [31:0] StatusPublish = bit_mask(StatusVfOk) | bit_mask(StatusPiBusy);
   longint strobe;
 
   set_peers(4, 2);
   core_on = '{1'b1, 1'b1};
   core_offset = '{100, 100};
   core_delta = '{3000, 0};
-  reg_set(reg_weight(0), 64);
+  reg_set(weight_addr(0), 64);
   reg_set(RegWeightShift, 6);
   reg_set(RegIdleThr, 0);
   reg_set(RegRampInterval, 0);
-  reg_set(RegCtrl, CtrlGuardEn);
+  reg_set(RegCtrl, bit_mask(CtrlGuardEn));
   note("budget guard on, core 0 above its budget of 0, so its dispatch pin steps down at each window strobe");
   wait_cycle(3_000);
   expect_windows(0, 2_999, "reset timebase 400 x 100");
@@ -286,8 +286,8 @@ task automatic timebase_test();
   strobe = next_period_strobe(70_000);
   restart_guard(strobe - 900);
   timebase_pair(strobe, 27, 250, 20);
-  expect_status(strobe - 10, StatusIdle | StatusTbPending, "lead 27, before the strobe");
-  expect_status(strobe + 1, StatusPublish | StatusTbPending,
+  expect_status(strobe - 10, StatusIdle | bit_mask(StatusTbPending), "lead 27, before the strobe");
+  expect_status(strobe + 1, StatusPublish | bit_mask(StatusTbPending),
                 "lead 27, after the strobe, group still pending");
   reg_expect(RegPeriodRecip, (1 << 24) / 100, "lead 27, PERIOD_RECIP still of PERIOD_WINDOWS 100");
   wait_cycle(strobe + 1_100);
@@ -296,7 +296,7 @@ task automatic timebase_test();
   strobe = next_period_strobe(strobe + 1);
   expect_timebase_load(strobe, 250, 20);
   restart_guard(strobe - 900);
-  expect_status(strobe - 10, StatusIdle | StatusTbPending, "lead 27, before the next strobe");
+  expect_status(strobe - 10, StatusIdle | bit_mask(StatusTbPending), "lead 27, before the next strobe");
   expect_status(strobe + 1, StatusPublish, "lead 27, after the next strobe, group loaded");
   reg_expect(RegPeriodRecip, (1 << 24) / 20, "lead 27, PERIOD_RECIP of PERIOD_WINDOWS 20");
   wait_cycle(strobe + 1_100);
@@ -307,7 +307,7 @@ task automatic timebase_test();
   restart_guard(strobe - 650);
   timebase_pair(strobe, 28, 400, 12);
   expect_timebase_load(strobe, 400, 12);
-  expect_status(strobe - 10, StatusIdle | StatusTbPending, "lead 28, before the strobe");
+  expect_status(strobe - 10, StatusIdle | bit_mask(StatusTbPending), "lead 28, before the strobe");
   expect_status(strobe + 1, StatusPublish, "lead 28, after the strobe, group loaded");
   reg_expect(RegPeriodRecip, (1 << 24) / 12, "lead 28, PERIOD_RECIP of PERIOD_WINDOWS 12");
   reg_expect(RegWindowCycles, 400, "lead 28, WINDOW_CYCLES");
