@@ -494,7 +494,9 @@ first report only at the first capped publish). All four failed.
        DVFS lowered the rail to 0.8 V in the middle of the bucket, the cap
        kept the power of the old voltage until the next bucket, which at
        0.8 V is the full limit, 25 % above the allowance, for up to 1 ms.
-       With a window of one bucket no later allowance paid it back.
+       With a window of one bucket no later allowance paid it back:
+       ``slow_sust_vfall`` measured a moving average of 25.0 A against the
+       limit of 20.0 A.
      - The allowance is held as a current and converted with the limit
        power at the present voltage code, one domain per cycle, and then
        clamped. A voltage change reaches the cap within 9 cycles, and the
@@ -509,7 +511,9 @@ first report only at the first capped publish). All four failed.
        1.275 V, the reset value of the state code, until the first voltage
        acknowledge. A domain drawing 481 power units (0.47 W) against a peak
        limit of 100 units (1.5625 A) draws 100.2 units at 0.3 V but was not
-       throttled, because at 1.275 V the limit power is 2040 units.
+       throttled, because at 1.275 V the limit power is 2040 units. In
+       ``slow_rail_boot`` the rail was over its limit in 120 consecutive
+       windows.
      - The management-only register BOOT_VCODE gives each rail's boot code
        (reset 60, the lowest code of the reset V/F table). The checks take
        it until the sequencer takes the domain's first voltage acknowledge,
@@ -527,7 +531,8 @@ first report only at the first capped publish). All four failed.
        before the acknowledge, but the checks kept the old code until the
        acknowledge was taken. A domain at 94 % of its peak limit at 1.0 V
        draws 104 % of it at 0.9 V and was not throttled for the whole
-       handshake.
+       handshake. In ``slow_rail_vlower`` 8 windows were over the limit
+       without a throttle.
      - While a voltage request is open the checks use the lower of the
        present and the requested code, so a lowering takes effect at the
        request and a raise only at its acknowledge.
@@ -866,7 +871,8 @@ first report only at the first capped publish). All four failed.
        plant rang 2.64 to 2.72 mV past the new level (0.62 of the step at
        20 and 40 MHz). With the level 1 entry 1 mV below the full-load
        level the ring entered level 1 again and the domain never settled,
-       so ``pred_target_step_droop_20`` and ``_40`` failed.
+       so ``pred_target_step_droop_20`` and ``_40`` failed: the droop path
+       cycled to the end of the window, a depth ratio of 1.000 at 40 MHz.
      - A domain takes at most one release step per release stagger
        interval, the cores whose holds have expired in round-robin order
        (Droop response, Release stagger). At the reset interval of 64

@@ -1,9 +1,9 @@
 Sign-off run records
 ====================
 
-This document keeps the layout and gate-level runs of each change, with the
-netlists they were made from. The README gives the present figures of every
-unit. Each layout was made by ``make pnr`` (or ``make pnr-full``) from the
+This document keeps the layout, gate-level and full-size synthesis runs of
+each change, with the netlists they were made from. The README gives the
+present figures of every unit. Each layout was made by ``make pnr`` (or ``make pnr-full``) from the
 unit netlist whose SHA-256 ``make pnr-netlists`` gave on the commit of its
 change, and read by ``syn/pnr_check.py``.
 
@@ -173,6 +173,79 @@ edges, and the paced release at edges 67, 131 and 195 as expected, 0 cycles
 with an unknown control output in 40,330), in 68 s, 83 s and 5,112 s of
 simulation.
 
+``make synth`` at full size on the release's RTL gave +464.2 ps of worst
+setup slack, 0 of 86,722 endpoints violating, and 401,956 cells. An earlier
+RTL of the release work, before the socket check registered the platform
+limit, had -274.8 ps. The table gives the cells of each unit before the area
+work and the review fixes, and at the release (ASAP7 cells, before
+placement); the units that are not listed did not exist then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells before the area work and the review fixes
+     - Cells at release 1.0
+   * - alloc
+     - 79,650
+     - 74,907
+   * - cfg
+     - 59,007
+     - 54,813
+   * - cur_lim
+     - 24,070
+     - 39,310
+   * - droop_fe
+     - 23,616
+     - 25,376
+   * - droop_resp
+     - 12,428
+     - 12,780
+   * - dvfs_seq
+     - 24,465
+     - 35,965
+   * - pi
+     - 19,231
+     - 19,179
+   * - pwr_est
+     - 88,081
+     - 78,859
+   * - ramp_lim
+     - 12,242
+     - 10,616
+   * - telem
+     - 14,273
+     - 14,733
+   * - therm
+     - 12,212
+     - 13,867
+   * - kpc_ram_sp (wrapper)
+     - 20,882
+     - 21,470
+   * - kpc_rst_sync (wrapper)
+     - 2
+     - 2
+   * - kpc_sync (wrapper)
+     - 2
+     - 2
+   * - kpc_top (glue)
+     - 72
+     - 77
+   * - Total
+     - 390,233
+     - 401,956
+
+The area cuts took 4,700 cells out of the allocator (a streamed search and one
+shared multiplier), 4,400 out of the configuration unit (byte strobes on the
+flop enables, no period multiplier) and 9,200 out of the estimator (one
+leakage row read per cycle, one period-sum write port, the idle test on the
+captured limit). The review fixes added about the same back: the active V/F
+table and its checks at enable in the sequencer (11,500) and the exact rail
+currents with their reciprocal table in the current limiter (6,500). With
+the check voltage, the per-domain socket projection, its operands formed a
+cycle ahead and the sustained cap at the present voltage the release came
+to 401,956 cells.
+
 Droop prediction and the counters on macros
 -------------------------------------------
 
@@ -332,6 +405,12 @@ gate-smoke`` and ``make gate-throttle`` (release steps at edges 67, 131 and
 195, 0 cycles with an unknown control output in 40,330) in 45 s, 58 s and
 2,673 s of simulation.
 
+``make synth`` at full size on the RTL with the predictor and the counters
+on the macros gave +578.1 ps of worst setup slack (from the rail check
+voltage to the sustained limit power), 0 of 86,638 endpoints violating, and
+407,613 cells, in 2,242 s of synthesis. Taking the counters off flops saved
+21,466 cells, about what the predictor added (20,671).
+
 Release stagger
 ---------------
 
@@ -392,6 +471,10 @@ core 1 to 14 at edge 67 and core 0 to 7, 11 and 14 at edges 131, 195 and
 259, as the release rule gives with a hold time and stagger of 64 and the
 pointer left at core 0 by the earlier release, 0 cycles with an unknown
 control output in 40,522) in 18 s, 35 s and 1,938 s of simulation.
+
+``make synth`` at full size on the RTL with the release stagger gave
++578.1 ps of worst setup slack (from the rail check voltage to the
+sustained limit power), 0 of 86,956 endpoints violating, and 408,342 cells.
 
 Die-to-die budget exchange
 --------------------------
@@ -533,6 +616,10 @@ cells) passed ``make gate`` (0 cycles with an unknown control output in the
 unknown control output in 40,522) in 25 s, 60 s and 2,851 s of simulation.
 The exchange unit is standalone in these runs, as at reset.
 
+``make synth`` at full size on the RTL with the exchange gave +579.4 ps of
+worst setup slack, 0 of 91,086 endpoints violating, and 430,266 cells, of
+which the exchange unit had 16,370.
+
 Index and restart faults
 ------------------------
 
@@ -613,6 +700,19 @@ The SHA-256 of the netlists laid out, each equal to that of
 * ``kpc_cur_lim_sust`` at full size a589cb8453c5bbc1143054d9f0032a0a4ae623fecfdf6012dc117e07eaa34dd4
 
 The reduced top's synthesized netlist of the new RTL (143,921 cells)
-passed ``make gate`` (28 s), ``make gate-smoke`` (49 s) and
-``make gate-throttle`` (3,035 s) with the figures of the README, and ``make reset-timing`` timed its
-synchronized reset on the placed design for the first time.
+passed ``make gate`` (0 cycles with an unknown control output in the 200
+after a reset from X), ``make gate-smoke`` (stretch level 3 within 3 edges
+of the droop code, 0 unknown outputs in 546 cycles) and ``make
+gate-throttle`` (the level 0 limit of 14 at edge 40,004, dispatch 3 and 11
+within 4 edges, core 1 to 14 at edge 67 and core 0 to 7, 11 and 14 at edges
+131, 195 and 259, 0 cycles with an unknown control output in 40,522) in
+28 s, 49 s and 3,035 s of simulation.
+
+``make reset-timing`` timed the synchronized reset of that netlist on the
+placed design for the first time: recovery +985.45 ps at WC and +1718.34 ps
+at BC, removal +141.41 ps and +73.50 ps, 11,835 reset pins behind a tree 11
+deep, in 29 minutes and 2.3 GB.
+
+``make synth`` at full size on the new RTL gave +579.4 ps of worst setup
+slack, 0 of 91,092 endpoints violating, 430,641 cells and 50,070 flops, in
+823 s of synthesis on 4 threads.

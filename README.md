@@ -39,8 +39,8 @@ cores and the sideband adapter are testbench models.
 - Release stagger (added after release 1.0): a domain takes at most one
   release step per release stagger interval (RELEASE_STAGGER, reset 64
   cycles), the cores whose holds have expired in round-robin order, so that
-  the release of a domain at full load rings the rail a quarter as deep as
-  when all four cores step together.
+  the release of a domain at full load rings the rail less deeply than
+  when all four cores step together (`kpc_droop_ring` in Measured results).
 - Die-to-die budget exchange (added after release 1.0): a primary die
   splits its socket limit S with a secondary die over a sideband, guaranteed
   claims first, then weighted max-min over unmet demand with one serial
@@ -140,10 +140,10 @@ make lint test elab coverage formal mutants
 | `make pnr` | Layout of the reduced top unit by unit, each unit synthesized on its own with the OpenROAD flow, `PNR_JOBS` units at a time on `PNR_CORES` threads each, checked for routing, router DRC and setup and hold slack at WC and BC (not in CI) |
 | `make pnr-netlists` | The per-unit synthesis of `make pnr` alone, with the cells and SHA-256 of every unit netlist (not in CI) |
 | `make pnr-full` | Layout of the sustained-limit unit at full size, its ring on the RAM macro, with the same configuration, constraints and checks, and the paths into and out of the macro timed at WC and BC (not in CI) |
-| `make reset-timing` | The netlist of `make gate` placed by the flow with its clock tree and the synchronized reset buffered, then timed at WC and BC on placement parasitics with recovery and removal checks on: reset release at every reset pin and every path from the reset synchronizer, through the reset-gated AXI readies and valids to the ports. Fails on negative slack, a reset pin not timed from the synchronizer or a missing figure (not in CI, about 30 minutes and 2.3 GB) |
+| `make reset-timing` | The netlist of `make gate` placed by the flow with its clock tree and the synchronized reset buffered, then timed at WC and BC on placement parasitics with recovery and removal checks on: reset release at every reset pin and every path from the reset synchronizer, through the reset-gated AXI readies and valids to the ports. Fails on negative slack, a reset pin not timed from the synchronizer or a missing figure (not in CI) |
 | `make gate` | The reduced top's synthesized netlist in Icarus with the ASAP7 cell models, from X through reset; fails on any unknown control output (not in CI) |
 | `make gate-smoke` | The same netlist: identification and register reads over AXI and a droop step on core 0 (not in CI) |
-| `make gate-throttle` | The same netlist for 40,522 cycles: a droop step in the stretch action, the throttle action written to MODE taking over at the first period boundary, then a droop step on core 0 and its paced release in the throttle action. Fails on a wrong dispatch or stretch value or edge, an unknown control output or the cycle watchdog (not in CI, about 50 minutes of simulation) |
+| `make gate-throttle` | The same netlist from reset past the first period boundary: a droop step in the stretch action, the throttle action written to MODE taking over at the first period boundary, then a droop step on core 0 and its paced release in the throttle action. Fails on a wrong dispatch or stretch value or edge, an unknown control output or the cycle watchdog (not in CI) |
 
 `.ci/run` installs ccache and the Python packages, runs the test command and
 prints the wall and CPU time of each stage. Where that time goes, and how the
@@ -186,12 +186,12 @@ reset timebase unless the test says otherwise.
 | Budget guard at cap 0, capping-off strobes, an allocation ending while the PI loops run | as the PI and allocation rules state | 0 mismatches over 105k to 185k cycles per test and seed | `make test-top` (`ind_guard_zero`, `ind_cap_off`, `ind_alloc_pi_busy`) |
 | Buckets shorter than an allowance pass, voltage code 0 | every allowance from one close; an evaluation at code 0 clears the rail flag and never sets it | 0 mismatches, 198 closes, 2,656 evaluations at code 0, a throttled rail released at its first record at code 0 after BOOT_VCODE 0 and after PROCHOT to a floor entry of 0 | `make test-top` (`ind_lim_bucket_short`, `ind_lim_vcode0`) |
 | Sustained limit budget cap | the bucket's allowance at the present voltage, never above the limit power | exact against the model every cycle | `make test-top` (`slow_sustained`) |
-| Sustained cap after a 20% voltage fall in mid-bucket | grant within the allowance from the next period, moving average at or below the limit | 40 grants, worst 0.9998 of the allowance, moving average 19.98 A against 20 A (25.0 A against 20.0 A before the change) | `make test-top` (`slow_sust_vfall`) |
-| Rail booted at the lowest table voltage, DVFS off, load above the peak limit | throttle within one window plus 4 cycles, never over two windows running | throttle 16 cycles after the window end, 31 over-limit windows, none consecutive (120 consecutive before the change) | `make test-top` (`slow_rail_boot`) |
-| Load near the peak limit during a voltage lowering | never over the limit two windows running | throttle 160 cycles after the request, 0 consecutive (8 windows over without a throttle before the change) | `make test-top` (`slow_rail_vlower`) |
-| False socket throttles, random load on every domain, no complete window above 90% of the platform limit | at most 1% of windows | 0 of 250 and 0 of 233 windows at seed 1, 0 of 250 and 0 of 250 at seed 2, with the release at window closes (5.31% and 2.40% with the first projection) | `make test-top` (`slow_sock_false`, seeds 1 and 2) |
+| Sustained cap after a 20% voltage fall in mid-bucket | grant within the allowance from the next period, moving average at or below the limit | 40 grants, worst 0.9998 of the allowance, moving average 19.98 A against 20 A | `make test-top` (`slow_sust_vfall`) |
+| Rail booted at the lowest table voltage, DVFS off, load above the peak limit | throttle within one window plus 4 cycles, never over two windows running | throttle 16 cycles after the window end, 31 over-limit windows, none consecutive | `make test-top` (`slow_rail_boot`) |
+| Load near the peak limit during a voltage lowering | never over the limit two windows running | throttle 160 cycles after the request, 0 consecutive | `make test-top` (`slow_rail_vlower`) |
+| False socket throttles, random load on every domain, no complete window above 90% of the platform limit | at most 1% of windows | 0 of 250 and 0 of 233 windows at seed 1, 0 of 250 and 0 of 250 at seed 2 | `make test-top` (`slow_sock_false`, seeds 1 and 2) |
 | Peak current, rails | never over the peak limit two windows in a row | never: 0 consecutive pairs over 32 seeds, 147 to 177 domain-windows over the limit per seed | `make test-top` (`slow_peak_current`, seeds 1 to 32) |
-| Peak current, socket | never over the platform limit two windows in a row | never: 0 consecutive pairs over 32 seeds, 24 to 29 over-limit windows per seed, every one followed by a window with every dispatch at or below the throttle level (4 pairs, at seeds 9, 16, 24 and 26, before the release at window closes) | `make test-top` (`slow_peak_current`, seeds 1 to 32) |
+| Peak current, socket | never over the platform limit two windows in a row | never: 0 consecutive pairs over 32 seeds, 24 to 29 over-limit windows per seed, every one followed by a window with every dispatch at or below the throttle level | `make test-top` (`slow_peak_current`, seeds 1 to 32) |
 | Socket, load steps on the domains that report last, core strobes 20 to 240 cycles after the window strobe | never over the platform limit two windows in a row when the specification's throttle-depth inequality holds | 0 consecutive pairs in 24 episodes (12 per seed), caught 96 to 120 cycles after the domain 7 strobes, the window after each episode exactly as the inequality predicts | `make test-top` (`slow_sock_late_step`, seeds 1 and 2) |
 | Peak throttle | within one window plus 4 cycles | by the end of the violating window | `make test-top` (`slow_peak_current`) |
 | Thermal trip to the floor ratio | within one control period (40,000 cycles) | 104 to 109 cycles | `make test-top` (`slow_thermal_trip`) |
@@ -205,8 +205,8 @@ reset timebase unless the test says otherwise.
 | Line coverage | 90% | 99.5% (828 of 832 points), 30 points excluded with reasons, the exchange unit 99.1% | `make coverage` |
 | Branch coverage | 90% | 98.6% (1,253 of 1,271), the exchange unit 98.7% | `make coverage` |
 | Test plan cover bins | every bin hit or excluded with a reason | 387 of 402 hit, 21 excluded (OKAY answers that the firewall rules out, same-to-same action changes, a threshold of 0 never over and of 1023 never reached, and the three exchange interrupt causes, which a single standalone die cannot raise and the two-die tests raise), 0 holes, the prediction groups and the exchange unit testbench's groups included | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most 2) | 55 rows: 52 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors; the rows of the exchange are caught by the exchange unit testbench and the two-die tests | `make mutants` |
-| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +579.4 ps worst setup slack, 0 of 91,092 endpoints violating, 430,641 cells, 50,070 flops (+464.2 ps and 401,956 cells at release 1.0) | `make synth` |
+| Mutants | every row killed, proved equivalent or waived (at most 2) | 52 killed, 2 proved equivalent (M03 by eqy, M15 by SymbiYosys under the specification's rule that no period strobe comes while the allocator is busy), 1 waived with its reason, 0 survivors; the rows of the exchange are caught by the exchange unit testbench and the two-die tests | `make mutants` |
+| Full-size synthesis at 400 MHz on ASAP7, slow corner, before placement | no negative setup slack | +579.4 ps worst setup slack, 0 of 91,092 endpoints violating (cells, flops and area in Area) | `make synth` |
 
 `bash .ci/run` (lint, test, elab, coverage, formal and mutants, the proofs
 beside the other stages) passes from a clean clone with an empty HOME and
@@ -239,47 +239,35 @@ heavier load the same tasks took up to ten times the CPU time.
 ### Area
 
 Cells, flops and area per unit from `make synth` at full size (ASAP7 cells,
-before placement). The "before" column is the design before the area work
-and the review fixes, the "release" column release 1.0, and the "now"
-columns the RTL of this commit (823 s of synthesis on 4 threads).
+before placement) on the RTL of this commit, in 823 s of synthesis on 4
+threads. The cells of each unit before the area work and at release 1.0,
+and the synthesis of each later change, are in the sign-off run records.
 
-| Unit | Cells before | Cells release | Cells now | Flops now | Area now (um2) |
-| --- | ---: | ---: | ---: | ---: | ---: |
-| alloc | 79,650 | 74,907 | 79,672 | 10,407 | 10,369.5 |
-| cfg | 59,007 | 54,813 | 57,929 | 8,338 | 7,263.7 |
-| cur_lim | 24,070 | 39,310 | 39,591 | 3,170 | 4,968.4 |
-| d2d | | | 16,370 | 1,315 | 2,114.8 |
-| droop_fe | 23,616 | 25,376 | 25,376 | 2,304 | 3,501.5 |
-| droop_pred | | | 20,569 | 1,472 | 2,560.2 |
-| droop_resp | 12,428 | 12,780 | 15,667 | 1,218 | 1,857.0 |
-| dvfs_seq | 24,465 | 35,965 | 35,965 | 1,162 | 3,728.2 |
-| pi | 19,231 | 19,179 | 18,602 | 845 | 2,141.3 |
-| pwr_est | 88,081 | 78,859 | 78,741 | 14,228 | 11,467.8 |
-| ramp_lim | 12,242 | 10,616 | 11,011 | 976 | 1,366.2 |
-| telem | 14,273 | 14,733 | 17,158 | 2,835 | 2,447.5 |
-| therm | 12,212 | 13,867 | 13,905 | 1,796 | 1,769.7 |
-| kpc_ram_sp (wrapper) | 20,882 | 21,470 | 4 | 0 | 2,205.4 |
-| kpc_rst_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
-| kpc_sync (wrapper) | 2 | 2 | 2 | 2 | 0.8 |
-| kpc_top (glue) | 72 | 77 | 77 | 0 | 7.4 |
-| **Total** | 390,233 | 401,956 | 430,641 | 50,070 | 57,770.3 |
+| Unit | Cells | Flops | Area (um2) |
+| --- | ---: | ---: | ---: |
+| alloc | 79,672 | 10,407 | 10,369.5 |
+| cfg | 57,929 | 8,338 | 7,263.7 |
+| cur_lim | 39,591 | 3,170 | 4,968.4 |
+| d2d | 16,370 | 1,315 | 2,114.8 |
+| droop_fe | 25,376 | 2,304 | 3,501.5 |
+| droop_pred | 20,569 | 1,472 | 2,560.2 |
+| droop_resp | 15,667 | 1,218 | 1,857.0 |
+| dvfs_seq | 35,965 | 1,162 | 3,728.2 |
+| pi | 18,602 | 845 | 2,141.3 |
+| pwr_est | 78,741 | 14,228 | 11,467.8 |
+| ramp_lim | 11,011 | 976 | 1,366.2 |
+| telem | 17,158 | 2,835 | 2,447.5 |
+| therm | 13,905 | 1,796 | 1,769.7 |
+| kpc_ram_sp (wrapper) | 4 | 0 | 2,205.4 |
+| kpc_rst_sync (wrapper) | 2 | 2 | 0.8 |
+| kpc_sync (wrapper) | 2 | 2 | 0.8 |
+| kpc_top (glue) | 77 | 0 | 7.4 |
+| **Total** | 430,641 | 50,070 | 57,770.3 |
 
-The RAM wrapper now holds three macros, the sustained ring
+The RAM wrapper holds three macros, the sustained ring
 (`fakeram7_64x256`) and the telemetry counters (two `fakeram7_128x64` side
-by side, of which the counters use the lower 32 words, because the platform
-has no 32-word macro of 128 bits). Taking the counters off flops saved
-21,466 cells, about what the predictor added (20,671).
-
-The area cuts took 4,700 cells out of the allocator (a streamed search and one
-shared multiplier), 4,400 out of the configuration unit (byte strobes on the
-flop enables, no period multiplier) and 9,200 out of the estimator (one
-leakage row read per cycle, one period-sum write port, the idle test on the
-captured limit). The review fixes added about the same back: the active V/F
-table and its checks at enable in the sequencer (11,500) and the exact rail
-currents with their reciprocal table in the current limiter (6,500). The
-total therefore stays near 400,000 cells (401,956 with the check voltage,
-the per-domain socket projection, its operands formed a cycle ahead and the
-sustained cap at the present voltage), about four times the architecture's estimate of 100,000. What stays large, and why:
+by side; their unused words are in Known issues). What stays large, and
+why:
 
 - The estimator's 8,192 capture flops and their one-hot read, because all 32
   cores can strobe in one cycle.
@@ -333,9 +321,8 @@ numbers across the whole top are numbered again within the unit and the
 source locations are dropped, so a unit's netlist changes only with its own
 RTL, the package, the flow and the constants that the top ties to its
 inputs. Two runs from scratch give byte-identical netlists. A change that
-leaves a unit's logic alone can still reorder the inputs of a cell: the
-restart parameter added to the shared divider swapped the two inputs of one
-cell of `kpc_cur_lim_sust`, which was therefore laid out again.
+leaves a unit's logic alone can still reorder the inputs of a cell, so a
+unit is laid out again whenever the SHA-256 of its netlist changes.
 `make pnr-netlists` runs this synthesis alone and writes the SHA-256 of each
 netlist, with its cells and synthesis time, to `pnr/netlists/summary.txt` in
 the build folder. Each layout writes the SHA-256 of its netlist to its check
@@ -390,13 +377,15 @@ synchronizer +1305.43 / +757.00 ps at WC and +1858.43 / +403.62 ps at BC,
 and the five AXI response bits that it reaches +691.00 ps of setup and
 +665.31 ps of hold at worst, in 29 minutes and 2.3 GB.
 
-The reduced top's synthesized netlist of this commit (143,921 cells)
-passes `make gate` (0 cycles with an unknown control output in the 200
-after a reset from X), `make gate-smoke` (identification and register
-reads, stretch level 3 within 3 edges of the droop code, 0 unknown outputs
-in 546 cycles) and `make gate-throttle` (the level 0 limit of 14 at edge 40,004, dispatch 3 and 11 within 4 edges, core 1 to 14 at edge 67 and core 0 to 7, 11 and 14 at edges 131, 195 and 259, 0 cycles with an unknown control output in 40,522), in 28 s, 49 s and
-3,035 s of simulation. The exchange unit is standalone in these
-runs, as at reset.
+The reduced top's synthesized netlist of this commit passes `make gate`
+(0 cycles with an unknown control output in the 200 after a reset from X),
+`make gate-smoke` (identification and register reads, stretch level 3
+within 3 edges of the droop code, 0 unknown outputs in 546 cycles) and
+`make gate-throttle` (the level 0 limit of 14 at edge 40,004, dispatch 3
+and 11 within 4 edges, core 1 to 14 at edge 67 and core 0 to 7, 11 and 14
+at edges 131, 195 and 259, 0 cycles with an unknown control output in
+40,522), in 28 s, 49 s and 3,035 s of simulation. The exchange unit is
+standalone in these runs, as at reset.
 
 ## Release status
 
@@ -404,9 +393,9 @@ Release 1.0 is commit 165ec11 ("Give the layouts of the last four units and
 state release 1.0"), whose RTL and tests are those of b3f4726. Every feature
 of the requirements is built in it, no known data corruption or hang is
 open, and these checks pass on it. The commits after it add droop
-prediction, the release stagger and the die-to-die budget exchange, each closed with its own layouts,
-gate-level runs and synthesis (see Layout and Added after release 1.0). The figures in the table below are
-those of the release.
+prediction, the release stagger and the die-to-die budget exchange, each
+closed with its own layouts, gate-level runs and synthesis (sign-off run
+records). The figures in the table below are those of the release.
 
 | Check | Figure | Target |
 | --- | --- | --- |
@@ -434,9 +423,9 @@ stretch).
 | Prediction event and level-cycle counters | as the telemetry rules state | about 200 reads per seed equal to the model, at the cycles where the window update switches from old to new values | `make test-top` (`ind_pred_count`) |
 | Droop depth of an all-core step from 3 to 15 slots over 16 cycles, current 4 cycles behind, below the level settled at full load | at most 70% of the depth with prediction off | seeds 1 to 4: 0.302 to 0.311 at 20 MHz (1.33 against 4.29 to 4.42 mV), 0.500 to 0.509 at 40 MHz (1.32 against 2.59 to 2.64 mV); with the static drop included 0.897 to 0.901 and 0.953 to 0.955 | `make test-top` (`pred_target_step_20`, `pred_target_step_40`, seeds 1 to 4) |
 | Slots lost to prediction in the 2,000 cycles after that step | at most 10% | 6.82% to 6.83% over seeds 1 to 4 at both resonances | `make test-top` (`pred_target_step_20`, `pred_target_step_40`, seeds 1 to 4) |
-| The same step with the level 1 entry of the detectors 1 mV below the level settled at full load, so that the droop path acts with and without prediction | depth at most 70%, lost slots at most 10%, pins free and the plant settled at the end | seeds 1 to 4: at 20 MHz 0.302 to 0.311 (1.33 against 4.29 to 4.42 mV), at 40 MHz 0.500 to 0.509 (1.32 against 2.59 to 2.64 mV), 6.90% to 6.91% lost, pins free and settled in every run. With every core of a domain releasing together the droop path cycled to the end of the window (depth 1.000 at 40 MHz); the release stagger and the detector model fix (design review R-38 and R-39) end that | `make test-top` (`pred_target_step_droop_20`, `pred_target_step_droop_40`, seeds 1 to 4) |
+| The same step with the level 1 entry of the detectors 1 mV below the level settled at full load, so that the droop path acts with and without prediction | depth at most 70%, lost slots at most 10%, pins free and the plant settled at the end | seeds 1 to 4: at 20 MHz 0.302 to 0.311 (1.33 against 4.29 to 4.42 mV), at 40 MHz 0.500 to 0.509 (1.32 against 2.59 to 2.64 mV), 6.90% to 6.91% lost, pins free and settled in every run (design review R-38 and R-39) | `make test-top` (`pred_target_step_droop_20`, `pred_target_step_droop_40`, seeds 1 to 4) |
 | Slots lost in steady traffic, every slot used with probability 1/2, 10^6 cycles | at most 1% | 0.0196%, 736 triggers per 10^6 cycles over 8 domains, measured on a unit bench of the predictor and the ramp limiter | `make test-unit` (`pred_traffic`) |
-| Release of a prediction, and of a droop in stretch, throttle and both, under constant full demand | level 0, stays there, no new trigger | prediction released to 15 after 622 cycles, one slot per ramp interval; droop releases after 771, 772 and 772 cycles with the release stagger at its reset value (195 to 196 without it) and 0 prediction events | `make test-top` (`pred_target_release`) |
+| Release of a prediction, and of a droop in stretch, throttle and both, under constant full demand | level 0, stays there, no new trigger | prediction released to 15 after 622 cycles, one slot per ramp interval; droop releases after 771, 772 and 772 cycles with the release stagger at its reset value, and 0 prediction events | `make test-top` (`pred_target_release`) |
 | Load step under a peak throttle, and beside a stretch release of another core | predicted like any other | limit at the pins in the same cycle as on a free twin domain | `make test-top` (`pred_target_capped`, `pred_target_beside`) |
 | Predictor outputs against the unit bench's model | exact in every cycle | 0 errors in 5.3 to 6.4 million checks per seed, seeds 1, 7 and 42 | `make test-unit` (`droop_pred`) |
 | Prediction level: rise only to the entry level, one level per hold time | proved | unbounded (PDR), 1 domain of 4 cores | `make formal` |
@@ -476,42 +465,35 @@ because a stretched core of the testbench's core model uses fewer slots than
 its limit, so `ind_pred_enable` programs level 3 of DROOP_DISP to 0 and a
 droop hold time of 1.
 
-The closure of the feature on this commit: the telemetry counter array is
-on two single-port macros with no write mask, simulated from macro models
-(Telemetry and interrupts in the specification); `make synth` passes at full
-size (see Area); `make pnr` passes for the predictor and for every unit
-whose netlist changed (see Layout); `make gate`, `make gate-smoke` and
-`make gate-throttle` pass on the new netlist; the prediction
-cover groups are in the test plan; the mutant table has the predictor's
-three rows; and `.ci/run` passes inside its aims in the runs of the CI
-section (1,066 s on 8 cores, 1,861 s pinned to 2, each with other builds on
-the machine).
+The telemetry counter array is on two single-port macros with no write
+mask, simulated from macro models (Telemetry and interrupts in the
+specification). The mutant table has the predictor's three rows, M34 to
+M36. The layouts, synthesis and gate-level runs that closed the feature are
+in the sign-off run records.
 
 ### Release stagger
 
 The droop release of a domain is staggered (Droop response, Release stagger
-in the specification). Before it every core of a domain took its release
-step in the same cycle, and at full load the step from level 1 to 0 rang the
-rail 0.62 of its 4.27 mV static step past the new level, so a domain whose
-level 1 entry sat near its full-load level entered level 1 again and never
-settled. Now a domain takes at most one release step per RELEASE_STAGGER
+in the specification). When every core of a domain takes its release step
+in the same cycle, the step from level 1 to 0 at full load rings the rail
+past the new level, and a domain whose level 1 entry sits near its
+full-load level enters level 1 again and never settles (design review
+R-38). A domain takes at most one release step per RELEASE_STAGGER
 cycles (reset 64, 0 for none). Cores whose holds have expired take the slot
 in round-robin order, a waiting core keeps its level and its hold count, and
 a rise is taken at once. The steps of one core are at most max(H + 3S, 4S)
 apart. The figures are in Measured results (`ind_droop_stagger`,
 `kpc_droop_ring`) and in the prediction table above
-(`pred_target_step_droop_20` and `_40`, which now pass).
+(`pred_target_step_droop_20` and `_40`).
 
-The closure on this commit: the droop response unit testbench and the
-droop path testbench model the slot, and the paced-release proof has the
-slot and the bound (see Formal); `make synth` passes at full size (408,342
-cells, +578.1 ps); `make pnr` passes for the four units whose netlists
-changed (see Layout); `make gate`, `make gate-smoke` and `make
-gate-throttle` pass on the new netlist; the cover groups `cg_release` (a
-step at the pins in each round-robin position, stagger on and off) and
-`cg_release_wait` (a core waiting, by level and by the number of cores
-waiting) are in the test plan; and the mutant table has four rows on the
-changed lines, M37 to M40, all killed.
+The droop response unit testbench and the droop path testbench model the
+slot, and the paced-release proof has the slot and the bound (see Formal).
+The cover groups `cg_release` (a step at the pins in each round-robin
+position, stagger on and off) and `cg_release_wait` (a core waiting, by
+level and by the number of cores waiting) are in the test plan, and the
+mutant table has four rows on the changed lines, M37 to M40. The layouts,
+synthesis and gate-level runs that closed the change are in the sign-off
+run records.
 
 ### Die-to-die budget exchange
 
@@ -542,7 +524,7 @@ checker checks the tag, holding and claims of every report.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Sum of both dies' limits in force and published budgets, secondary with capping off at its uncapped-draw bound | never above S while both dies have capped since their last reset, except within 2 control periods after a fall of S and 1 after the secondary's capping is disabled | 0 cycles above S outside the windows over 26 tests (600,000 to 680,000 checked cycles per random seed, message loss, link-downs and a reset of either die alone in mid-traffic included). Inside the windows: 0.81 periods after a fall of S during a cut, and 386 to 1,375 cycles (0.010 to 0.034 periods) after a disable at five points of the primary's period (1.008 periods before the primary cut) | `make test-d2d` (`d2d_random_test` seeds 1 to 3, `d2d_reset_*_test` seeds 1 to 3, `d2d_fall_cut_test`, `d2d_cap_secondary_test`) |
+| Sum of both dies' limits in force and published budgets, secondary with capping off at its uncapped-draw bound | never above S while both dies have capped since their last reset, except within 2 control periods after a fall of S and 1 after the secondary's capping is disabled | 0 cycles above S outside the windows over 26 tests (600,000 to 680,000 checked cycles per random seed, message loss, link-downs and a reset of either die alone in mid-traffic included). Inside the windows: 0.81 periods after a fall of S during a cut, and 386 to 1,375 cycles (0.010 to 0.034 periods) after a disable at five points of the primary's period (design review R-44) | `make test-d2d` (`d2d_random_test` seeds 1 to 3, `d2d_reset_*_test` seeds 1 to 3, `d2d_fall_cut_test`, `d2d_cap_secondary_test`) |
 | Each grant against the reference split of the claims it was computed from | within 1% of S | 0.000% of S worst (weights 1/1, 1/0, 0/1, 0/0 and 3/1, guarantees above S included) | `make test-d2d` (every test, `d2d_weight_test`) |
 | Both limits after a demand step on either die | at the reference split within 4 control periods | 1.010 periods worst | `make test-d2d` (`d2d_step_test`, `d2d_random_test`) |
 | A partition returning to its guarantee, either die | within 2 control periods | 1.009 periods on each die | `make test-d2d` (`d2d_return_test`) |
@@ -557,18 +539,11 @@ checker checks the tag, holding and claims of every report.
 
 Each of the review findings DR-19 to DR-22 has a test that fails on the
 plan's original rule, shown on a copy (`dv/mutants/review.tsv`, see the
-design review). The closure of the feature on this commit: the unit netlists
-of 14 units changed (the exchange unit is new, the allocator, the
-configuration parts and telemetry gained the exchange, and the wider
-interrupt enable field of the global register struct renumbers the port bits
-of the others), and each was laid out from the netlist whose SHA-256
-`make pnr-netlists` gives on this RTL (table in Layout); `make synth` passes at
-full size (430,266 cells, +579.4 ps, 0 of 91,086 endpoints violating, the
-exchange unit 16,370 cells); `make gate` and `make gate-smoke` pass on the new
-netlist (144,088 cells), as does `make gate-throttle` (see Layout); the
-mutant table has 4 rows on the allocator, 4 on the configuration unit, 2 on
-telemetry and 8 on the exchange unit (2 of them removed when their lines
-moved).
+design review). The mutant table has rows drawn from the lines that the
+exchange changed: 4 on the allocator (M41 to M44), 4 on the configuration
+unit (M45 to M48), 2 on telemetry (M49, M50) and 8 on the exchange unit
+(M51, M54 to M60). The layouts, synthesis and gate-level runs that closed
+the feature are in the sign-off run records.
 
 ## Known issues
 
@@ -579,17 +554,18 @@ missed target or a weakness found by a test, a probe or reasoning.
   The split and the primary are proved; the secondary is checked by its
   assertions, the unit testbench and the two-die testbench.
 - Laid out alone at the reduced size, the exchange unit has the smallest WC
-  setup margin of any unit, +93.87 ps, on the path from the secondary's run
+  setup margin of any unit (Layout), on the path from the secondary's run
   record through the holding to the status output, timed against the port
   delay of a fifth of the period. Its worst register-to-register path,
   +367.90 ps, is the split's one-stage product of two 24-bit values.
 - The exchange unit testbench accepts a grant within 1% of S of a split of
   any input set it saw in the 300 cycles before the decision, because which
   split result is current is not visible at the pins. Its worst was 0.93%
-  of S, against 0.000% in the two-die testbench, which matches each grant to
-  the report it was computed from. It also bounds the window after a capping
-  disable in random traffic only by one period plus 2,500 cycles, and checks
-  the tighter bound of the specification only in its directed case.
+  of S. The two-die testbench matches each grant to the report it was
+  computed from (its figure is in the table above). It also bounds the
+  window after a capping disable in random traffic only by one period plus
+  2,500 cycles, and checks the tighter bound of the specification only in
+  its directed case.
 - No test decides whether a report sent in the very cycle in which the
   secondary's capping turns off carries the uncapped-draw bound; a planted
   fault on that one-cycle edge passed every test. The specification does not
@@ -607,40 +583,38 @@ missed target or a weakness found by a test, a probe or reasoning.
   and the raise from level 1 to 3 (`ind_pred_writes`). A change of those
   tests' stimulus can leave the bins without a hit.
 - The droop depth target of prediction is met on the depth below the level
-  at which the rail settles at full load (0.302 to 0.311 and 0.500 to 0.509
-  of the depth with prediction off over seeds 1 to 4). The total drop from
-  the level before the step, which includes the static drop of the plant
-  (25.6 mV at full load), is 0.897 to 0.901 and 0.953 to 0.955 of that
-  without prediction, because no predictor changes the static drop.
+  at which the rail settles at full load. The total drop from the level
+  before the step, which includes the static drop of the plant (25.6 mV at
+  full load), is barely smaller than without prediction (ratios in the
+  prediction table), because no predictor changes the static drop.
 - In `pred_target_step_20` and `pred_target_step_40` the droop path never
   acts, because the detectors are calibrated so that full load alone is no
   droop. The seed draws the stimulus, which both runs replay: 256 cycles of
   traffic in which each core uses 2 or 3 slots, or 3 or 4, at random in every
   cycle, then 0 to 63 cycles at 3 slots, a delay of 0 to 15 cycles for each
   domain's step and the start within the strobe window. Over seeds 1 to 4 the
-  depth without prediction moves from 4.29 to 4.42 mV (20 MHz) and from 2.59
-  to 2.64 mV (40 MHz), but the depth with prediction is 1.33 and 1.32 mV on
-  every seed and the loss 6.82% to 6.83%. The deepest point with prediction
-  is at its last ramp step (14 to 15), about 630 cycles after the step, which
-  every core of a domain takes in the same cycle and which does not depend on
-  the state before the step.
+  depth without prediction moves, but the depth with prediction and the slots
+  lost are the same on every seed (prediction table). The deepest point with
+  prediction is at its last ramp step (14 to 15), about 630 cycles after the
+  step, which every core of a domain takes in the same cycle and which does
+  not depend on the state before the step.
 - The detector model of the testbench makes only bubbles that the
   three-tap majority removes, two taps or more from the edge of the
   thermometer code. A bubble next to the edge, which moves the count by one
   after the majority, is not modelled. With the level 1 entry within one
   count (2.5 mV) of the full-load level, such a bubble alone would start a
-  droop, as it did in `pred_target_step_droop_20` and `_40` before the model
-  was corrected (design review R-39).
+  droop in `pred_target_step_droop_20` and `_40` (design review R-39).
 - The release stagger slows the release of a domain whose four cores all
-  wait: 12 steps from level 3 take 768 cycles at the reset values, against
-  192 without the stagger. `pred_target_release` reaches level 0 after 771
-  to 772 cycles in every action.
+  wait: by the release rule 12 steps from level 3 take 768 cycles at the
+  reset values, against 192 with RELEASE_STAGGER 0 (`pred_target_release`
+  in the prediction table measures it).
 - The stagger bound max(H + 3S, 4S) is proved for a stagger up to 3 only.
   With a stagger up to 7 the proof task did not finish within its 900 s
   limit. Simulation checks it at any value (`ind_droop_stagger`,
   `dv/unit/droop_resp`, the assertion in the RTL).
-- Steady traffic triggers prediction 736 times in 10^6 cycles over 8 domains
-  at the reset settings, at a cost of 0.0196% of the slots.
+- Steady traffic with no load step triggers prediction at the reset
+  settings, at a small cost in slots (`pred_traffic` in the prediction
+  table).
 - A droop release in throttle and both actions raises the dispatch limit of
   one core of a domain per stagger interval (4, 8, 12, 15 at the hold-time
   pace). `kpc_droop_ring` measures the ring of stretch releases only, so the
@@ -672,23 +646,25 @@ missed target or a weakness found by a test, a probe or reasoning.
   specified and is not checked by any test.
 - `slow_hang_leak_fault` was written from the thermal rules by a reviewer
   who had read the RTL, so it is not an independent test.
-- The design is 430,641 cells, about four times the architecture's estimate
-  of 100,000 (Kaimai-PCC architecture, Memories and budgets). The area work
-  was offset by the review fixes; see Area.
+- The design is about four times the architecture's estimate of 100,000
+  cells (Kaimai-PCC architecture, Memories and budgets). Area gives the
+  cells per unit and what stays large; the sign-off run records give the
+  area work and the cells that the review fixes added back.
 - The telemetry counters use two `fakeram7_128x64` macros, 32 of 128 words
   each, so three quarters of their 16,384 bits are unused. The platform has
   no 32-word macro of 128 bits, and one 64-bit macro would need a counter
   update that handles two counters a word.
-- The mutant table has 37 rows in use. M10 left it because it does not
-  build, and M11 and M13 because their lines are gone from the
-  sustained-limit and thermal units. Two later draws added M32 (current
-  limits) and M33 (thermal unit) to bring it back to 30, and the predictor's
-  draw added M34 to M36. The draw on the changed lines of the droop
-  response for the release stagger added M37 to M40, all killed by its unit
-  testbench.
-- The CI time is measured on this machine only (2,906 s pinned to 2 of its
-  cores, 1,015 s on all 8), not on a 2-core machine. The 8-core run shared
-  the machine with a gate-level simulation.
+- The mutant table has 55 rows in use. Five rows left it, each kept in the
+  table as a comment with its reason: M10 because it does not build (a
+  plain 0 is not assignable to the enumerated ring state), M11 because its
+  line is gone (the sustained limit's allowance engine no longer converts to
+  power), M13 because its line is gone (the thermal stuck rule also clears
+  its state when it is turned off), and M52 and M53 because their lines are
+  gone (the cut start conditions of the exchange's secondary moved to
+  `kpc_d2d_cut`, shared by both roles).
+- The CI times in Measured results are measured on this machine only, one
+  run pinned to 2 of its cores and one on all 8, not on a 2-core machine.
+  The 8-core run shared the machine with a gate-level simulation.
 - Mutant M21 is waived (reason in `dv/mutants/waivers.txt`). It is
   equivalent in Verilator only, because Verilator maps an out-of-range write
   onto element 0. M15 is proved equivalent at 4 partitions by 4 cores, where
@@ -699,15 +675,15 @@ missed target or a weakness found by a test, a probe or reasoning.
   points, and saturation, negative-difference and age-saturation branches of
   the allocator, current limiter, PI, sequencer and telemetry are not reached
   by any test.
-- `make gate-throttle` takes about 50 minutes of simulation, because a new droop action
-  takes effect only at the first period boundary, 40,000 cycles after reset,
-  and the timebase registers are shadowed as well, so the first period cannot
-  be made shorter. The both action, an action change during a droop and more
-  than one domain are not exercised at gate level.
+- `make gate-throttle` takes long (its time is in Layout), because a new droop
+  action takes effect only at the first period boundary, 40,000 cycles after
+  reset, and the timebase registers are shadowed as well, so the first period
+  cannot be made shorter. The both action, an action change during a droop and
+  more than one domain are not exercised at gate level.
 - The synchronized reset's distribution is timed on the placed reduced top
   only (`make reset-timing`), with parasitics estimated from placement, no
   derating and a reset tree that the flow buffers like any high-fanout net
-  (a repeater chain 11 deep, not a balanced tree). The full size, about
+  (a repeater chain, not a balanced tree; its depth is in Layout). The full size, about
   40,000 flops with an asynchronous reset in the Yosys elaboration, is
   neither built nor timed, and neither is the minimum reset pulse width.
   `make synth` times data pins only, before placement, and `make pnr` times
