@@ -3,9 +3,9 @@ Sign-off run records
 
 This document keeps the layout, gate-level and full-size synthesis runs of
 each change, with the netlists they were made from. The README gives the
-present figures of every unit. Each layout was made by ``make pnr`` (or ``make pnr-full``) from the
-unit netlist whose SHA-256 ``make pnr-netlists`` gave on the commit of its
-change, and read by ``syn/pnr_check.py``.
+present figures of every unit. Each layout was made by ``make pnr`` (or
+``make pnr-full``) from the unit netlist whose SHA-256 ``make pnr-netlists``
+gave on the commit of its change, and read by ``syn/pnr_check.py``.
 
 Release 1.0
 -----------
@@ -241,10 +241,10 @@ flop enables, no period multiplier) and 9,200 out of the estimator (one
 leakage row read per cycle, one period-sum write port, the idle test on the
 captured limit). The review fixes added about the same back: the active V/F
 table and its checks at enable in the sequencer (11,500) and the exact rail
-currents with their reciprocal table in the current limiter (6,500). With
-the check voltage, the per-domain socket projection, its operands formed a
-cycle ahead and the sustained cap at the present voltage the release came
-to 401,956 cells.
+currents with their reciprocal table in the current limiter (6,500). The
+release's total also includes the check voltage, the per-domain socket
+projection, its operands formed a cycle ahead and the sustained cap at the
+present voltage.
 
 Droop prediction and the counters on macros
 -------------------------------------------

@@ -607,7 +607,7 @@ missed target or a weakness found by a test, a probe or reasoning.
 - The release stagger slows the release of a domain whose four cores all
   wait: by the release rule 12 steps from level 3 take 768 cycles at the
   reset values, against 192 with RELEASE_STAGGER 0 (`pred_target_release`
-  in the prediction table measures it).
+  in the prediction table measures the release at the reset values).
 - The stagger bound max(H + 3S, 4S) is proved for a stagger up to 3 only.
   With a stagger up to 7 the proof task did not finish within its 900 s
   limit. Simulation checks it at any value (`ind_droop_stagger`,
@@ -682,9 +682,9 @@ missed target or a weakness found by a test, a probe or reasoning.
   more than one domain are not exercised at gate level.
 - The synchronized reset's distribution is timed on the placed reduced top
   only (`make reset-timing`), with parasitics estimated from placement, no
-  derating and a reset tree that the flow buffers like any high-fanout net
-  (a repeater chain, not a balanced tree; its depth is in Layout). The full size, about
-  40,000 flops with an asynchronous reset in the Yosys elaboration, is
+  derating and a reset tree that the flow buffers like any high-fanout net (a
+  repeater chain, not a balanced tree; its depth is in Layout). The full size,
+  about 40,000 flops with an asynchronous reset in the Yosys elaboration, is
   neither built nor timed, and neither is the minimum reset pulse width.
   `make synth` times data pins only, before placement, and `make pnr` times
   each unit's `rst_ni` as an input port. Hold is not checked before clock
